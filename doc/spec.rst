@@ -76,7 +76,7 @@ Parameters
      - TAM lanes per tile, WBR segments per wrapper (both)
    * - ``CHAIN_LEN``
      - 256
-     - 1 to 32,760
+     - 1 to 4,095 x ``TAM_W``
      - scan cells a tile exposes in inward test (core chains plus WBR
        cells); the reset value of SHIFT_BEATS is ceil(CHAIN_LEN / TAM_W)
        (engine)
@@ -1017,7 +1017,8 @@ several commands of up to 32 bits, with UPDATE only on the last. In NORMAL the
 data-register chain is the N WBY flops.
 
 A SER_CMD write is refused (SER_REFUSED, nothing shifts) while a run or a
-serial command is busy, while WSC_SEL.EXTERNAL is 1, or with OP 3. A WSC_SEL
+serial command is busy, while WSC_SEL.EXTERNAL is 1, with OP 3, or in the clock after a SOFT_RESET is accepted (WRSTN is
+still low then). A WSC_SEL
 write that changes the value while a run or a serial command is busy is
 refused (WSC_SEL_REFUSED). WRSTN reaching the wrappers is the AND of the
 engine's and, when selected, the external source's.
