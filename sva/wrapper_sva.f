@@ -1,0 +1,2 @@
+// herd_tam_wrapper bound checkers (Verilator only)
+sva/herd_tam_wrapper_sva.sv
