@@ -1,5 +1,5 @@
 Wrapper unit tests
-------------------
+==================
 
 Testbench ``tb_wrapper`` (``tb/unit/tb_wrapper.sv``) drives one
 ``herd_tam_wrapper`` around a behavioural core (``tb_wrapper_core``) with

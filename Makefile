@@ -1,0 +1,107 @@
+# herd-tam: lint, elaboration and tests of the engine and the wrapper.
+# `make help` lists the targets; `make ci` is what continuous integration runs.
+SHELL := bash
+PYTHON ?= python3
+TEST_ARGS ?=
+
+ENGINE_F := rtl/engine.f
+WRAPPER_F := rtl/wrapper.f
+ENGINE_TOP := herd_tam_engine
+WRAPPER_TOP := herd_tam_wrapper
+
+# Parameter sets: "default", or N=V separated by commas. The odd wrapper set
+# has one excluded bit on each side and segments of unequal length.
+ENGINE_LINT_SETS := default N_TILES=4,TAM_LATENCY=3 N_TILES=64 \
+  N_TILES=5,TAM_W=3,CHAIN_LEN=15,TAM_LATENCY=1
+WRAPPER_LINT_SETS := default \
+  TAM_W=3,IN_W=7,OUT_W=5,IN_EXCLUDE=7'h08,OUT_EXCLUDE=5'h02,IN_SAFE=7'h05,OUT_SAFE=5'h11 \
+  TAM_W=1,IN_W=1,OUT_W=1
+ENGINE_ELAB_SETS := default N_TILES=4 N_TILES=64
+WRAPPER_ELAB_SETS := $(WRAPPER_LINT_SETS)
+
+SV_FILES = $(shell find rtl sva tb -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+# Test-plan sections are parsed through doc/testplan.rst, which includes them.
+DOC_FILES = $(filter-out doc/tp_%.rst,$(wildcard doc/*.rst))
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet -Irtl lint/verilator.vlt
+SLANG_LINT := slang -q -Irtl -f lint/slang.flags
+# Yosys falls back to its default temporary folder: abc can hang under a long
+# TMPDIR.
+YOSYS := env -u TMPDIR yosys -q
+DOC_CHECK := import sys, docutils.core as dc; \
+  sys.excepthook = lambda kind, err, trace: sys.exit(f"docutils: {err}"); \
+  [print("docutils:", p, dc.publish_doctree(open(p, encoding="utf-8").read(), \
+  source_path=p, settings_overrides=dict(halt_level=2, report_level=2, \
+  syntax_highlight="none")) and "ok", flush=True) for p in sys.argv[1:]]
+
+comma := ,
+define nl
+
+
+endef
+params = $(if $(filter default,$(1)),,$(subst $(comma), ,$(1)))
+tag = $(subst =,-,$(subst $(comma),_,$(subst ',,$(1))))
+# $(call elab_one,top,file list,name,set): the log's tail is shown on failure.
+elab_one = ELAB_TOP=$(1) ELAB_FLIST=$(2) ELAB_PARAMS="$(filter-out default,$(4))" \
+  ELAB_OUT=build/elab/$(3).il $(YOSYS) -l build/elab/$(3).log -c elab/elab.tcl \
+  || { tail -n 30 build/elab/$(3).log; exit 1; }
+
+.PHONY: help lint lint-verilator lint-slang lint-format lint-docs elab test ci \
+  clean coverage formal mutants pnr
+
+help:
+	@echo "make lint      Verilator -Wall and slang on both tops at several parameter"
+	@echo "               sets, Verible format check of rtl/ sva/ tb/, docutils on doc/"
+	@echo "make elab      Yosys read_slang of both tops: no latch, combinational loop,"
+	@echo "               undriven or multiply driven net"
+	@echo "make test      every test of tests/*.tests on Verilator and Icarus"
+	@echo "               (TEST_ARGS='-k NAME --sim icarus -j N' narrows the run)"
+	@echo "make ci        lint, elab and test, closing with 'N passed, N failed'"
+	@echo "make clean     remove the lint, elab and test outputs under build/"
+	@echo "make coverage | formal | mutants | pnr   not yet available: they fail"
+
+lint: lint-verilator lint-slang lint-format lint-docs
+
+lint-verilator:
+	$(foreach s,$(ENGINE_LINT_SETS),$(VERILATOR_LINT) -f $(ENGINE_F) --top-module $(ENGINE_TOP) $(foreach p,$(call params,$(s)),"-G$(p)")$(nl))
+	$(foreach s,$(WRAPPER_LINT_SETS),$(VERILATOR_LINT) -f $(WRAPPER_F) --top-module $(WRAPPER_TOP) $(foreach p,$(call params,$(s)),"-G$(p)")$(nl))
+
+lint-slang:
+	$(foreach s,$(ENGINE_LINT_SETS),$(SLANG_LINT) -f $(ENGINE_F) --top $(ENGINE_TOP) $(foreach p,$(call params,$(s)),-G "$(p)")$(nl))
+	$(foreach s,$(WRAPPER_LINT_SETS),$(SLANG_LINT) -f $(WRAPPER_F) --top $(WRAPPER_TOP) $(foreach p,$(call params,$(s)),-G "$(p)")$(nl))
+
+lint-format:
+	@files="$(SV_FILES)"; bad=""; \
+	for f in $$files; do verible-verilog-format --verify $$f >/dev/null 2>&1 || bad="$$bad $$f"; done; \
+	if [ -n "$$bad" ]; then echo "needs verible-verilog-format --inplace:"; \
+	  printf '  %s\n' $$bad; exit 1; fi; \
+	echo "verible format: $(words $(SV_FILES)) files ok"
+
+lint-docs:
+	$(PYTHON) -c '$(DOC_CHECK)' $(DOC_FILES)
+
+elab:
+	@mkdir -p build/elab
+	@$(foreach s,$(ENGINE_ELAB_SETS),$(call elab_one,$(ENGINE_TOP),$(ENGINE_F),engine_$(call tag,$(s)),$(s))$(nl))
+	@$(foreach s,$(WRAPPER_ELAB_SETS),$(call elab_one,$(WRAPPER_TOP),$(WRAPPER_F),wrapper_$(call tag,$(s)),$(s))$(nl))
+
+test:
+	$(PYTHON) tests/run.py $(TEST_ARGS)
+
+# Lint and elab count as one check each in the runner's closing line.
+ci:
+	@mkdir -p build; passed=0; failed=0; \
+	for step in lint elab; do \
+	  start=$$SECONDS; \
+	  if $(MAKE) --no-print-directory -k $$step > build/$$step.log 2>&1; then \
+	    echo "PASS $$step $$((SECONDS - start))s"; passed=$$((passed + 1)); \
+	  else echo "FAIL $$step $$((SECONDS - start))s (log build/$$step.log)"; \
+	    tail -n 40 build/$$step.log; failed=$$((failed + 1)); fi; \
+	done; \
+	$(PYTHON) tests/run.py --extra-pass $$passed --extra-fail $$failed $(TEST_ARGS)
+
+clean:
+	rm -rf build/sim build/run build/elab build/lint.log build/elab.log build/ci.log
+
+coverage formal mutants pnr:
+	@echo "make $@: not yet available"; exit 1

@@ -1,0 +1,91 @@
+# herd-tam
+
+herd-tam is an IEEE P1500 core test wrapper and a time-shared test engine for
+an ASIC built from many identical tiles, in synthesizable SystemVerilog. It
+ships two tops, each usable alone: `herd_tam_wrapper`, one per tile (WIR, WBY,
+a boundary register of input and output cells with per-port exclusion and safe
+values, the serial port WSI/WSO with its WSC and the parallel port WPI/WPO),
+and `herd_tam_engine`, one per chip (a Wishbone B4 pipelined control slave, a
+Wishbone B4 pipelined pattern-fetch master, a round-robin slot sequencer that
+serves one tile a clock, a shared checker with a diagnosis context per tile,
+and the serial controller). Identical tiles share one pattern fetch and one
+checker. The specification is `doc/spec.rst`.
+
+## Layout
+
+| folder | contents |
+|---|---|
+| `rtl/` | the RTL, one module per file; `rtl/engine.f` and `rtl/wrapper.f` list each top's files |
+| `sva/` | bound assertion checkers (Verilator runs only) and their file lists |
+| `tb/` | testbenches and testbench parts (tile model, Wishbone memory and host) |
+| `model/` | the reference model, Python 3 standard library, written from the specification |
+| `tests/` | the runner `run.py` and the test manifests `*.tests` |
+| `tests/cases/` | test inputs the project writes itself |
+| `tests/fixtures/` | test inputs taken from elsewhere |
+| `doc/` | the specification and the test plan (reStructuredText) |
+| `lint/` | Verilator and slang waivers, each with its reason |
+| `elab/` | the Yosys elaboration check |
+| `.ci/` | the continuous-integration entry point |
+
+Everything a target produces goes to `build/`, which git ignores.
+
+## Requirements
+
+- Verilator 5.052
+- Icarus Verilog 13 (`iverilog -g2012`, `vvp`)
+- slang 11
+- Verible (`verible-verilog-format`)
+- Yosys 0.69 with the built-in `read_slang` front end
+- Python 3.11 or newer (standard library; docutils for the document check)
+- GNU Make 4
+
+## Test command
+
+```
+make ci
+```
+
+runs lint, elab and every test, and closes with one line
+`N passed, N failed` (lint and elab count as one check each). Continuous
+integration runs `bash .ci/run`, which installs docutils if it is missing,
+checks that every tool above is on PATH and then runs `make ci`.
+
+## Make targets
+
+| target | what it does |
+|---|---|
+| `make help` | lists the targets |
+| `make lint` | `verilator --lint-only -Wall` (waivers in `lint/verilator.vlt`) and slang (`lint/slang.flags`) on both tops at the default parameters and at other sets (engine: N_TILES = 4 with TAM_LATENCY = 3, N_TILES = 64, N_TILES = 5 with TAM_W = 3; wrapper: TAM_W = 3 with odd widths and excluded bits, TAM_W = 1); `verible-verilog-format --verify` on every file of `rtl/`, `sva/`, `tb/`; docutils on `doc/*.rst` with warnings as errors |
+| `make elab` | Yosys `read_slang` of each top (engine at N_TILES = 16, 4 and 64; wrapper at the lint sets), then `check -assert` and explicit checks: it fails on any latch, combinational loop, undriven bit or multiply driven net |
+| `make test` | `python3 tests/run.py`: every test of `tests/*.tests` on both simulators; `TEST_ARGS` passes options (`-k NAME`, `--sim verilator`, `-j N`, `--list`) |
+| `make ci` | lint, elab and test in one run |
+| `make clean` | removes the outputs of the targets above |
+| `make coverage`, `make formal`, `make mutants`, `make pnr` | not yet available: each fails |
+
+## Tests
+
+A manifest line is one test, shell-like `key=value` tokens, `#` comments:
+`name=` (unique, `[a-z0-9_]`), `top=` (testbench module), `src=` (files or
+`.f` lists, comma separated), `vsrc=` (Verilator-only sources), `param=`
+(`N=V,...`), `plus=` (`k=v,...`), `sims=both|verilator|icarus`, `pre="..."`
+(run in the repository root before the simulation; `{rundir}` is the test's
+run folder), `timeout=` (seconds, default 300) and `xfail=<reason>` (a known
+failing test, listed under Known issues). A line that does not parse is a
+failure.
+
+For each test and simulator the runner builds once per top, sources and
+parameters (Verilator with `--binary --timing --assert`, random initial state
+`--x-initial unique --x-assign unique`; Icarus with `-g2012`; `-DSIM`, include
+folders `rtl` and `tb`), runs the `pre` command, then the simulation from the
+repository root with `+rundir=<run folder>` and `+seed=<n>` (Verilator adds
+`+verilator+rand+reset+2 +verilator+seed+<n>`). A run passes when it exits 0,
+prints a line starting `TEST PASSED` and prints no line containing
+`TEST FAILED`, `%Error`, `%Fatal`, `Assertion failed`, `ERROR:` or `FATAL:`.
+Logs are in `build/run/<simulator>/<test>/log.txt`. The runner prints every
+`FIGURE:` line of the logs. A known failing test that fails is reported but
+not counted; one that passes counts as a failure until it leaves the known
+issues.
+
+## Known issues
+
+(to be completed)
