@@ -1,0 +1,191 @@
+Engine unit tests
+=================
+
+Each engine unit is tested alone in ``tb/unit/``, against small behavioural
+models of its neighbours written from the specification's "Engine unit
+ports", "Internal interfaces", "Timing" and "Registers" sections; the
+sequencer is tested in the whole engine. Expected values come from the
+benches' own scoreboards, never from the RTL. The lines are in
+``tests/unit_engine.tests``; every test uses fixed seeds (``+seed``, default
+1), has a clock watchdog and runs on both simulators. Verilator runs add the
+unit's bound checker (``sva/herd_tam_<unit>_sva.sv``, or ``sva/engine_sva.f``
+for the engine).
+
+Shared Wishbone models
+----------------------
+
+Both live in ``tb/common/`` and are used by the unit and top-level benches.
+Their outputs change only at the rising edge (nonblocking assignments) and
+their inputs are sampled there, so they do not race the RTL.
+
+``wb_pattern_mem #(WORDS = 65536)`` is a Wishbone B4 pipelined read slave
+(ports ``clk``, ``rst_n``, ``cyc_i``, ``stb_i``, ``we_i``, ``adr_i`` byte
+address, ``sel_i``, ``dat_i``, ``dat_o``, ``ack_o``, ``err_o``, ``stall_o``)
+with in-order responses. The bench sets its variables hierarchically:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - variable
+     - meaning
+   * - ``latency_min``, ``latency_max``
+     - read latency (clocks from the accepting edge to the edge that samples
+       ACK, at least 1), drawn with ``$urandom`` per request; default 1, 1
+   * - ``stall_pct``
+     - 0 to 100: chance of STALL in each clock
+   * - ``err_en``, ``err_addr``
+     - ERR instead of ACK for that byte address
+   * - ``hang_en``, ``hang_addr``
+     - never answer that address (and, in order, nothing after it)
+   * - ``base``
+     - byte address of word 0; word index = (address - base) / 4
+   * - ``quiet``
+     - 1: count protocol violations without printing or stopping
+   * - ``allow_write``
+     - 1: accept writes (byte enables honoured); otherwise a write is a
+       violation
+
+Tasks and functions: ``load(path)`` (``$readmemh``), ``write_word``,
+``read_word``, ``clear_counters``. Counters: ``accepted_count``,
+``ack_count``, ``err_count``, ``outstanding``, ``max_outstanding``,
+``dropped_count``, ``out_of_range_count``, ``violation_count``,
+``first_accept_cycle``, ``last_accept_cycle``, ``last_accept_time``,
+``last_accept_addr``. Checks ("TEST FAILED: wb_pattern_mem: ..." and
+``$fatal`` unless ``quiet``): STB with CYC low, ADR, WE or STB changing while
+stalled, unknown CYC, STB or ADR, writes, more than 64 outstanding. When CYC
+falls every outstanding request is dropped, and ACK and ERR are gated by CYC.
+
+``wb_host`` is a Wishbone B4 pipelined master for the control slave (ports
+``clk``, ``rst_n``, ``cyc_o``, ``stb_o``, ``we_o``, ``adr_o[7:0]``,
+``dat_o``, ``sel_o``, ``dat_i``, ``ack_i``, ``err_i``, ``stall_i``). Tasks:
+``write(adr, data, err)``, ``write_sel(adr, data, sel, err)``,
+``read(adr, data, err)``, ``read_burst(adr, count, stride)``,
+``write_read(wadr, wdata, radr, rdata, werr, rerr)`` and the general
+``burst(count)``, which issues ``burst_we/adr/wdata/sel[0..count-1]`` in
+consecutive clocks (holding a stalled request) and returns
+``burst_rdata``, ``burst_err``, ``burst_accept_edge`` and
+``burst_response_edge``. ``edge_count`` numbers the rising edges after reset;
+``last_accept_edge``, ``last_latency`` and ``last_stall_cycles`` describe the
+last access. A watchdog (``timeout_cycles``, default 1000) fails the test on
+a missing ACK or ERR, or, with ``timeout_fatal`` = 0, returns ``err`` = 1. A
+monitor fails on ACK or ERR without an outstanding request and on ACK with
+ERR.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 57 25
+
+   * - test (bench)
+     - what it checks
+     - configurations
+   * - ``engine_regs`` (``tb_regs``)
+     - reset value and access type of every register; byte enables on every
+       RW register; sub-word addresses; ERR (one clock later) on every
+       unlisted word offset 0x00 to 0xFC, read and write, with no effect;
+       ACK exactly one clock after accept; back-to-back pipelined reads of
+       all registers and mixed write/read bursts (a read right after a write
+       sees the new value); DIAG_INDEX write stalls the next access exactly
+       one clock and the window shows the new tile; DIAG_CTX reads 0 while a
+       run is busy; write-one-to-clear and byte 0 enable of ERROR and
+       IRQ_STATUS.DONE; IRQ_STATUS.ERROR read-only; ``irq_o`` for every
+       enable; START refused while a run or serial command is busy
+       (START_BUSY), with an empty mask (also mask bits only above N_TILES),
+       PAT_COUNT 0 or SHIFT_BEATS 0 (START_CONFIG), STATUS unchanged; legal
+       START pulse one clock after accept with the configuration; RUN_BUSY
+       reads 1 in the clock after the START accept edge and a back-to-back
+       second START is refused; START without byte 0 does nothing; RUN_END,
+       ABORTED and cause set at the run end and cleared by START; ABORT and
+       SOFT_RESET pulses; SER_CMD fields, start pulse and SER_BUSY; SER_CMD
+       refused with OP 3, while busy, while a run is busy, while WSC_SEL is
+       external; WSC_SEL change refused while busy, same value allowed; pin
+       reset in operation restores every reset value
+     - N 16 / W 8 / L 256 / TL 0; N 64 / W 3 / L 100 / TL 2; N 4 / W 1 /
+       L 15 / TL 3
+   * - ``engine_fetch`` (``tb_fetch``)
+     - records in order and complete against the memory image; no lost slot
+       for fixed latencies 1 to N_TILES-2 and random latency within the
+       bound, with a sequencer model popping at E0+N+1 and every beat; first
+       request accepted in the clock after the start pulse; no request past
+       the last record, addresses base + 4 i; outstanding plus FIFO never
+       above 4; CYC only with a request outstanding or presented, released
+       when the FIFO is full and at the end; random STALL up to 70 % and
+       latency beyond the bound (stalls allowed, data still right); ERR at
+       record 0, 3 and 7: ``fetch_err_o`` in the clock after, CYC low in the
+       clock after, failing address, no later request, injected late ACKs
+       ignored, FIFO emptied by stop, address cleared by the next start;
+       timeout 1, 25 and 300 clocks (pulse exactly one clock after the count
+       of clocks without ACK reaches FETCH_TIMEOUT), timeout 0 is off; stop
+       in the middle with requests outstanding, then a correct run
+     - N 16; N 4 (seed 7)
+   * - ``engine_serial`` (``tb_serial``)
+     - against a daisy chain of N wrapper stages built in the bench from the
+       WIR and WBY rules (not the wrapper RTL): exact WSC/WSI sequence of
+       each command, contiguous, busy from the edge ending the start pulse to
+       the edge ending the last action; broadcast of every defined and some
+       undefined opcodes into every tile; chain-long per-tile WIR loads in
+       commands of up to 32 bits (capture first, update last) with the
+       specification's bit mapping, capture reading back the previous
+       opcodes; scans without update or capture; WBY scans with and without
+       capture in NORMAL and BYPASS; SER_DOUT with the bits above LENGTH 0;
+       wrapper reset (WRSTN low 2 clocks); soft reset in the middle of a
+       broadcast, a scan and a wrapper reset, and while idle (no further
+       action, WRSTN low 2 clocks starting the clock after, every wrapper
+       NORMAL, next command correct); pin reset mid-broadcast (WRSTN low in
+       reset); external WSC and WSI passed through, ``ext_wso_o`` = WSO,
+       WRSTN the AND of both sources, external source ignored while internal
+     - N 16, 4, 64
+   * - ``engine_checker`` (``tb_checker``)
+     - slots and WPO samples driven every clock as the TAM port would,
+       round-robin over the tiles, random junk in invalid slots and in lanes
+       at or above TAM_W; scoreboard of the merge rule (first fail fields,
+       union, saturating count) with random fail injection, inactive tiles,
+       capture and update slots that must not compare, stalls at beat
+       boundaries; fail, active, done and abort maps checked every clock;
+       every context through the diagnosis port after each run (two edges
+       after the index change) and with DIAG_INDEX held over a run; START
+       clears contexts and maps; saturation of ``fail_count`` at 0xFFFF by
+       68,000 failing visits of one tile at N_TILES = 4
+     - N 16 / W 8; N 4 / W 5 (saturation); N 64 / W 1
+   * - ``engine_seq`` (``tb_engine_seq``)
+     - the whole engine with the pattern memory, the host and a WPO model
+       that returns each active tile's expected value (junk on masked
+       lanes): strobes to tiles 0..N-1 round-robin one per clock with the
+       right beat kinds (inward, outward), WPI equal to the beat's stimulus
+       and changing only with the first slot of a shift beat, no strobe while
+       idle, in the prefill window (first strobe at E0+N+2) or in a stall,
+       stalls only before the first slot of a shift beat; exact run length
+       from the START accept edge to the edge where ``irq_o`` rises, equal
+       to RUN_CYCLES, N*P*(L+1)+N+TL+3 inward and N*P*(L+2)+N+TL+3 outward,
+       plus STALL_CYCLES with a slow fetch; every record fetched once;
+       status, maps and interrupt status at the end; software abort in the
+       prefill, issue and stall phases, at the last slot's issue edge (that
+       slot does not issue) and after it (ignored, the run completes); START
+       refused with an empty mask, mask bits only above N_TILES, PAT_COUNT 0,
+       SHIFT_BEATS 0 (no fetch, no strobe, STATUS unchanged), while a serial
+       command is busy and while a run is busy (the run completes unchanged)
+     - N 16 / W 8 / L 256 / TL 0; N 4; N 4 / W 3 / L 15 / TL 2;
+       N 64 / TL 3
+
+Decisions where the specification is silent
+-------------------------------------------
+
+- Read latency of the pattern memory counts from the accepting edge to the
+  edge that samples ACK, as the specification's Timing section defines it.
+- The timeout counts clocks with CYC high and neither ACK nor ERR; the
+  pulse is expected in the clock after the count reaches FETCH_TIMEOUT.
+- "CYC dropped the clock after" ERR is read as CYC low in the clock after
+  the edge that samples ERR; after ``seq_fetch_stop`` CYC is low from the
+  stop edge.
+- The diagnosis port is checked two edges after DIAG_INDEX changes; the
+  register bench models the checker with one registered read.
+- ``irq_o`` is taken as combinational over its register flops: it rises at
+  the end edge.
+- STALL_CYCLES in an abort during a stall counts the clocks from the issue
+  edge of the missing record's slot to the clock before the abort edge.
+- The benches start with ``rst_n`` high and drop it at time 1, so the
+  asynchronous reset takes effect before the first clock edge even from
+  Verilator's random initial state.
