@@ -1,0 +1,254 @@
+Top-level tests
+===============
+
+The top-level tests build the chip around the two tops and check it against
+the reference model ``model/herd_tam_model.py``, written from the
+specification alone. They are the lines of ``tests/top.tests``; each runs on
+Verilator (with the bound checkers ``sva/engine_sva.f`` and
+``sva/wrapper_sva.f``, random initial state) and on Icarus Verilog (from X).
+``make test`` runs them with the unit tests.
+
+Harness
+-------
+
+``tb/top/herd_tam_top_tb.sv`` (file list ``tb/top/top.f``) holds:
+
+::
+
+     wb_host ==ctl==> herd_tam_engine ==pat==> wb_pattern_mem
+                        | wpi, wpc          ^ wpo          | wsc, wsi
+                  [tam_pipe: fwd flops] [tam_pipe: return flops]
+                        v                   |              v
+     wrapper 0 .. N-1 (herd_tam_wrapper)  each around a tile_model
+     serial chain: engine wsi -> wrapper 0 -> ... -> wrapper N-1 -> engine wso
+     cascade_ring: tile k cascade outputs -> tile k+1 inputs (N-1 -> 0),
+                   each wire injectable stuck-at-0/1 or swapped with its neighbour
+
+- Top parameters (``param=``): ``N_TILES``, ``TAM_W``, ``CHAIN_LEN``,
+  ``TAM_LATENCY`` and the tile's widths ``IN_W``, ``OUT_W``, ``CASC_W``
+  (defaults 16, 8, 256, 0, 8, 8, 4). Everything else comes from the case
+  file in ``tests/cases/``: core chain lengths, the split of
+  ``TAM_LATENCY`` between the forward (WPI, WPC) and return (WPO) flops,
+  pattern counts, faults, slave latency and STALL.
+- Functional bits of a tile: bits ``CASC_W-1..0`` are the cascade wires,
+  the bits above them up to ``IN_W-2`` are primary inputs driven by the
+  testbench, and the top bit (``IN_W-1`` in, ``OUT_W-1`` out) is the excluded
+  pass-through port (``IN_EXCLUDE``/``OUT_EXCLUDE`` set on it only). Safe
+  values: ``IN_SAFE`` = low ``IN_W`` bits of 0x5A5AA5A5, ``OUT_SAFE`` = low
+  ``OUT_W`` bits of 0x3C3CC3C3.
+- The reference model writes ``mem.hex`` (the pattern memory image) and
+  ``script.hex`` into ``{rundir}``; the testbench finds them with
+  ``$value$plusargs("rundir=%s")``. ``script.hex`` is a stream of commands,
+  five words each (opcode and four arguments): register writes, reads with an
+  expected value and mask, waits, slave configuration, fault injection, pin
+  reset, port-level mode checks, run-time measurement, strobe counts and
+  context checks. The expected values and the fault list are in it;
+  ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable copies.
+- Continuous checks: the excluded port passes straight through every clock
+  in every instruction; the START accept edge E0 and the rising edge of
+  ``irq_o`` are taken from the buses at the falling edge; per-tile WPC
+  strobes and pattern fetches are counted; a clock watchdog stops a hung
+  test.
+
+The behavioural tile
+--------------------
+
+``tb/top/tile_model.sv`` has ``TAM_W`` core scan chains, chain s from the
+case with length ``len_s`` >= 1. Cells are numbered g = offset(s) + q
+(q = 0 at the head, offset(s) the sum of the lengths of chains below s),
+M cells in all; u are the ``IN_W-1`` non-excluded core inputs and y the
+``OUT_W-1`` non-excluded core outputs. With xs the flop outputs as seen by
+the logic:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - wrapper enables
+     - action at the rising edge
+   * - clock enable 1, scan enable 1
+     - every chain moves one cell towards its tail, head of chain s takes
+       ``wrp_core_scan_o[s]``; ``core_wrp_scan_i[s]`` is the tail
+   * - clock enable 1, scan enable 0
+     - ``x[g] <= xs[(g-1) mod M] ^ (xs[g] & ~xs[(g+2) mod M]) ^ u[g mod (IN_W-1)]``
+   * - clock enable 0
+     - hold
+
+Outputs: ``y[k] = xs[7k mod M] ^ (xs[(7k+3) mod M] & xs[(7k+4) mod M])``,
+registered (a function of state only), so the cascade ring has no
+combinational path through a tile; the excluded output equals the excluded
+input. The next state mixes the state with every core input, cascade wires
+included, and every cell is scanned out, so a stuck bit anywhere reaches a
+scan cell within one capture. The core's reset loads an arbitrary known
+state (pattern 0 is masked).
+
+Faults, injected per tile by the testbench, any number at once:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - kind
+     - effect
+   * - scan cell g stuck at v
+     - the flop output of cell g reads v in shift and capture alike
+   * - logic g stuck at v
+     - the functional D input of cell g is v (capture only)
+   * - functional output k stuck at v
+     - core output y[k] is v
+   * - functional input i stuck at v
+     - the core sees u[i] = v (after the wrapper)
+
+The reference model
+-------------------
+
+``model/herd_tam_model.py`` (standard library only) holds the same tile
+function and fault semantics, and from the specification:
+
+- WBR placement: input cell j in segment ``j mod TAM_W``, output cell k in
+  segment ``(n_in + k) mod TAM_W``; segment s is its input cells, core chain
+  s, then its output cells. Core chains are balanced so that segment lengths
+  differ by at most one and sum to the case's exposed cell count, which need
+  not be a multiple of ``TAM_W`` (250 at ``TAM_W`` 8, 50 at ``TAM_W`` 3).
+- Inward protocol per pattern: L shift beats, each sampling every segment's
+  tail before shifting the beat's stimulus in, then one capture (core
+  functional clock; output cells take y; input cells hold).
+- Patterns from a seeded generator: random stimulus, or directed (all 0,
+  all 1, 0x55/0xAA alternating by beat); the last pattern is the unload
+  pattern. Masks: pattern 0 masked; lane s masked in beats ``b >= len_s``;
+  optionally random mask bits dropped. Lane bits at or above ``TAM_W`` and
+  the reserved byte carry junk, which the engine must ignore.
+- Expected context of every active tile: fail, first failing pattern, beat
+  and mask, saturating fail count, failing-bit union; inactive tiles read
+  zero. Run time ``N_TILES * PAT_COUNT * (L + 1) + N_TILES + TAM_LATENCY + 3``.
+- ``model/herd_tam_gen.py --case <case> --out <rundir>`` writes the files of
+  one test.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - test
+     - parameters
+     - what it checks
+   * - ``top_wir``
+     - defaults
+     - ID, CONFIG, SHIFT_BEATS reset value, ERR on unmapped offsets; every
+       wrapper NORMAL out of reset (WIR readback) and transparent; WBY chain
+       of N flops capturing 0; broadcast INTEST and readback; per-tile
+       opcodes (all defined ones, and 0x4 to 0xE acting as BYPASS) by raw
+       scans of up to 32 bits, UPDATE on the last, read back by a capture
+       scan; port-level mode check of every tile after each load (outputs,
+       core inputs, clock and scan enable, WPO 0); WIR shift without UPDATE
+       leaves the modes; BYPASS and NORMAL broadcasts with transparency;
+       wrapper reset command; reserved OP refused, ERROR write-one-to-clear;
+       WSC_SEL.EXTERNAL: STATUS.WSC_EXT, serial commands refused with no
+       serial control clock, a switch during a serial command refused
+       (WSC_SEL_REFUSED)
+   * - ``top_inward``
+     - defaults (16 tiles, ``TAM_W`` 8, ``CHAIN_LEN`` 256)
+     - three fault-free inward runs (two tiles inactive, one with a fault
+       that must not show; directed patterns with dropped mask bits; all
+       tiles): STATUS, ERROR, IRQ_STATUS, every map, strobe counts per tile,
+       every tile's context through the diagnosis window, exact run time
+   * - ``top_campaign``
+     - defaults, 64 exposed cells (L = 8), 10 patterns
+     - 200 seeded faults, 12 faulty and 4 fault-free tiles a run, 17 runs;
+       FIGURE ``fault_campaign_located_pct``, target 95
+   * - ``top_campaign_w3``
+     - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
+       (forward), 10 patterns
+     - 200 seeded faults, 3 faulty and 1 fault-free tile a run, 67 runs
+       sharing one pattern set; same figure and target
+   * - ``top_runtime``
+     - defaults, 64 exposed cells, 4 patterns
+     - run time from E0 to the rising ``irq_o`` and RUN_CYCLES at slave
+       latency 1, at ``N_TILES - 2`` and random 1..7 with 20 % STALL (stall
+       counter 0), then latency ``N_TILES + 8``: STALL_CYCLES > 0 and run
+       time = formula + STALL_CYCLES; two faulty tiles, no false fail
+   * - ``top_corner_n4``
+     - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3 (2 forward,
+       1 return)
+     - slave at latency 2 exact; wait-stated slave with STALL; WIR write
+       mid-run refused (SER_REFUSED, no serial control clock, the window
+       reads 0 while busy, result and WIR intact); START while
+       busy (START_BUSY, run unchanged, run time exact); ERR on a fetch and
+       fetch timeout (abort cause, FAIL_ADDR, every active tile aborted,
+       none passed); software abort; empty tile mask, PAT_COUNT 0,
+       SHIFT_BEATS 0 (START_CONFIG, no fetch, no strobe, status and maps
+       unchanged); pin reset in a parallel shift and in a serial shift, soft
+       reset mid-run: every wrapper NORMAL (readback and port check), then a
+       correct run
+   * - ``top_corner_w3``
+     - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
+       (return)
+     - the ``top_wir``, ``top_inward`` and ``top_runtime`` sequences at
+       ``TAM_W`` 3 with a chain length that is not a multiple of it
+
+Random STALL and the latency bound. The specification's bound counts the
+read latency plus the STALL clocks before record 0 is accepted. The
+testbench measures record 0's wait (its ACK edge minus E0 + 2) and prints it
+as a FIGURE; inside the bound the run must be exact with no stall, beyond it
+the run time must be the formula plus STALL_CYCLES.
+
+The fault campaign
+------------------
+
+Faults are drawn from the case's seed: 40 % scan cell, 30 % logic, 15 %
+functional output, 15 % functional input, index uniform, stuck-at value
+uniform; one fault a faulty tile, faulty tiles chosen at random each run.
+A fault counts as located when all of these hold:
+
+- the model predicts a detection (a fault the patterns cannot see counts as
+  missed, not removed);
+- the tile's bit is set in FAIL_MAP;
+- DIAG_CTX0 (fail, first failing pattern and beat) equals the model's;
+- the first failing bit mask in DIAG_CTX1 equals the model's;
+- no fault-free tile of that run is in FAIL_MAP.
+
+The figure is located / 200 in percent. Independently, every context
+(count and union included) and every map must equal the model's or the test
+fails.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - target
+     - measured by
+     - FIGURE
+   * - no lost slot while latency <= ``N_TILES - 2``
+     - ``top_runtime``, ``top_corner_n4``
+     - ``stall_cycles_*``, ``record0_wait_*``
+   * - run time ``N_TILES * PAT_COUNT * (L + 1) + C``, C = ``N_TILES +
+       TAM_LATENCY + 3``
+     - ``top_runtime``, ``top_inward``, ``top_corner_*``
+     - ``run_time_*``
+   * - 95 % of 200 seeded faults on the right tile, pattern, beat and mask
+     - ``top_campaign``
+     - ``fault_campaign_located_pct``
+
+All are measured by ``make test``.
+
+Not covered here: outward runs, cascade wire faults (the ring can inject
+them, no test uses it yet), the external WSC select, isolation under
+EXTEST capture.
+
+What was run
+------------
+
+``python3 tests/run.py -k top_ -j 2``: all seven tests pass on Verilator
+5.052 (with the bound checkers) and Icarus Verilog 13, 14 runs in about one
+and a half minutes including three Verilator builds. Figures:
+``fault_campaign_located_pct`` = 100.0 in both campaigns (200 of 200 each);
+every ``run_time_*`` equal to its formula with ``stall_cycles_*`` = 0 inside
+the bound; beyond the bound 10 stall cycles and run time = formula + 10.
+Negative controls: a first failing beat or a run time altered by one in a
+generated script, and RTL copies with the first failing beat off by one or
+the WPO mux selected one slot early, each make a test fail.

@@ -1,0 +1,835 @@
+// Chip-level testbench of herd-tam: one engine, N_TILES wrappers around
+// behavioural tiles, TAM latency flops, the serial daisy chain, the cascade
+// ring, a Wishbone pattern memory and a Wishbone host. It runs the command
+// stream the reference model wrote into +rundir and checks every value the
+// model expects.
+module herd_tam_top_tb
+  import herd_tam_pkg::*;
+#(
+    parameter int N_TILES     = 16,
+    parameter int TAM_W       = 8,
+    parameter int CHAIN_LEN   = 256,
+    parameter int TAM_LATENCY = 0,
+    parameter int IN_W        = 8,
+    parameter int OUT_W       = 8,
+    parameter int CASC_W      = 4
+);
+
+  localparam int MaxCells = 512;
+  localparam int MemWords = 8192;  // the model pads mem.hex to this size
+  localparam int ScriptCmds = 4096;  // the model pads script.hex to this size
+  localparam int PiW = IN_W - 1 - CASC_W;
+  localparam int MaxErrors = 30;
+  // The top functional bit is the excluded pass-through port.
+  localparam logic [IN_W-1:0] InExclude = IN_W'(1) << (IN_W - 1);
+  localparam logic [OUT_W-1:0] OutExclude = OUT_W'(1) << (OUT_W - 1);
+  localparam logic [IN_W-1:0] InSafe = IN_W'(32'h5A5A_A5A5);
+  localparam logic [OUT_W-1:0] OutSafe = OUT_W'(32'h3C3C_C3C3);
+
+  // Script commands, numbered as in the model's generator.
+  typedef enum int {
+    C_END       = 0,
+    C_CONFIG    = 1,
+    C_TAMSPLIT  = 2,
+    C_CHAIN     = 3,
+    C_WR        = 4,
+    C_RD        = 5,
+    C_RDERR     = 6,
+    C_WAIT      = 7,
+    C_MEMCFG    = 8,
+    C_MEMERR    = 9,
+    C_MEMHANG   = 10,
+    C_FAULTCLR  = 11,
+    C_FAULT     = 12,
+    C_ARM       = 13,
+    C_WAITIRQ   = 14,
+    C_RUNTIME   = 15,
+    C_WAITIDLE  = 16,
+    C_WAITEVENT = 17,
+    C_PINRESET  = 18,
+    C_MODESET   = 19,
+    C_MODECHK   = 20,
+    C_FETCHMARK = 21,
+    C_NOFETCH   = 22,
+    C_FAILMAP   = 23,
+    C_DIAGCHK   = 24,
+    C_FIGURE    = 25,
+    C_STROBECHK = 26,
+    C_CASC      = 27,
+    C_PRINT     = 28,
+    C_SERMARK   = 29,
+    C_NOSER     = 30
+  } cmd_e;
+
+  typedef enum int {
+    MODE_NORMAL  = 0,
+    MODE_BYPASS  = 1,
+    MODE_INTEST  = 2,
+    MODE_EXTEST  = 3,
+    MODE_ISOLATE = 4
+  } tile_mode_e;
+
+  typedef enum int {
+    F_NONE  = 0,
+    F_CELL  = 1,
+    F_LOGIC = 2,
+    F_OUT   = 3,
+    F_IN    = 4
+  } fault_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and chip nets
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  logic ctl_cyc;
+  logic ctl_stb;
+  logic ctl_we;
+  logic ctl_ack;
+  logic ctl_err;
+  logic ctl_stall;
+  logic [7:0] ctl_adr;
+  logic [31:0] ctl_dat_w;
+  logic [31:0] ctl_dat_r;
+  logic [3:0] ctl_sel;
+
+  logic pat_cyc;
+  logic pat_stb;
+  logic pat_we;
+  logic pat_ack;
+  logic pat_err;
+  logic pat_stall;
+  logic [31:0] pat_adr;
+  logic [31:0] pat_dat_w;
+  logic [31:0] pat_dat_r;
+  logic [3:0] pat_sel;
+
+  logic [TAM_W-1:0] eng_wpi;
+  wpc_t [N_TILES-1:0] eng_wpc;
+  logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
+  logic [TAM_W-1:0] tile_wpi;
+  wpc_t [N_TILES-1:0] tile_wpc;
+  logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
+
+  wsc_t eng_wsc;
+  logic eng_wsi;
+  logic eng_wso;
+  logic ext_wso;
+  logic [N_TILES:0] serial_chain;
+  logic irq;
+
+  logic [N_TILES-1:0][IN_W-1:0] chip_in;
+  logic [N_TILES-1:0][IN_W-1:0] core_in;
+  logic [N_TILES-1:0][OUT_W-1:0] chip_out;
+  logic [N_TILES-1:0][OUT_W-1:0] core_out;
+  logic [N_TILES-1:0] core_clk_en;
+  logic [N_TILES-1:0] core_scan_en;
+  logic [N_TILES-1:0][TAM_W-1:0] core_scan_in;
+  logic [N_TILES-1:0][TAM_W-1:0] core_scan_out;
+  logic [N_TILES-1:0][CASC_W-1:0] casc_out;
+  logic [N_TILES-1:0][CASC_W-1:0] casc_in;
+
+  // Testbench-driven state
+  logic [N_TILES-1:0] excl_in;
+  logic [N_TILES-1:0][PiW-1:0] pi_val;
+  logic [1:0] tam_fwd;
+  logic [1:0] tam_ret;
+  logic [TAM_W-1:0][15:0] chain_len;
+  // Fault vectors, flat (tile-major) so that both simulators index them at
+  // run time.
+  logic [N_TILES*MaxCells-1:0] flt_cell_sa0;
+  logic [N_TILES*MaxCells-1:0] flt_cell_sa1;
+  logic [N_TILES*MaxCells-1:0] flt_logic_sa0;
+  logic [N_TILES*MaxCells-1:0] flt_logic_sa1;
+  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa0;
+  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa1;
+  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa0;
+  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa1;
+  logic [N_TILES*CASC_W-1:0] casc_sa0;
+  logic [N_TILES*CASC_W-1:0] casc_sa1;
+  logic [N_TILES*CASC_W-1:0] casc_swap;
+  logic [3*N_TILES-1:0] eng_wpc_bits;
+  logic [N_TILES*OUT_W-1:0] chip_out_bits;
+  logic [N_TILES*IN_W-1:0] core_in_bits;
+  wsc_t ext_wsc;
+
+  assign eng_wpc_bits = eng_wpc;
+  // External WSC source idle: no strobe, WRSTN released.
+  assign ext_wsc = wsc_t'(5'b0_0001);
+  assign chip_out_bits = chip_out;
+  assign core_in_bits = core_in;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Design under test and its surroundings
+  // ---------------------------------------------------------------------------
+  herd_tam_engine #(
+      .N_TILES    (N_TILES),
+      .TAM_W      (TAM_W),
+      .CHAIN_LEN  (CHAIN_LEN),
+      .TAM_LATENCY(TAM_LATENCY)
+  ) u_engine (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_cyc_i  (ctl_cyc),
+      .ctl_stb_i  (ctl_stb),
+      .ctl_we_i   (ctl_we),
+      .ctl_adr_i  (ctl_adr),
+      .ctl_dat_i  (ctl_dat_w),
+      .ctl_sel_i  (ctl_sel),
+      .ctl_dat_o  (ctl_dat_r),
+      .ctl_ack_o  (ctl_ack),
+      .ctl_err_o  (ctl_err),
+      .ctl_stall_o(ctl_stall),
+      .pat_cyc_o  (pat_cyc),
+      .pat_stb_o  (pat_stb),
+      .pat_we_o   (pat_we),
+      .pat_adr_o  (pat_adr),
+      .pat_sel_o  (pat_sel),
+      .pat_dat_o  (pat_dat_w),
+      .pat_dat_i  (pat_dat_r),
+      .pat_ack_i  (pat_ack),
+      .pat_err_i  (pat_err),
+      .pat_stall_i(pat_stall),
+      .wpi_o      (eng_wpi),
+      .wpc_o      (eng_wpc),
+      .wpo_i      (eng_wpo),
+      .wsc_o      (eng_wsc),
+      .wsi_o      (eng_wsi),
+      .wso_i      (eng_wso),
+      .ext_wsc_i  (ext_wsc),
+      .ext_wsi_i  (1'b0),
+      .ext_wso_o  (ext_wso),
+      .irq_o      (irq)
+  );
+
+  wb_host u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_o  (ctl_cyc),
+      .stb_o  (ctl_stb),
+      .we_o   (ctl_we),
+      .adr_o  (ctl_adr),
+      .dat_o  (ctl_dat_w),
+      .sel_o  (ctl_sel),
+      .dat_i  (ctl_dat_r),
+      .ack_i  (ctl_ack),
+      .err_i  (ctl_err),
+      .stall_i(ctl_stall)
+  );
+
+  wb_pattern_mem #(
+      .WORDS(MemWords)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_i  (pat_cyc),
+      .stb_i  (pat_stb),
+      .we_i   (pat_we),
+      .adr_i  (pat_adr),
+      .sel_i  (pat_sel),
+      .dat_i  (pat_dat_w),
+      .dat_o  (pat_dat_r),
+      .ack_o  (pat_ack),
+      .err_o  (pat_err),
+      .stall_o(pat_stall)
+  );
+
+  // TAM latency: forward flops on WPI and WPC, the rest on the WPO return.
+  tam_pipe #(
+      .WIDTH(TAM_W + 3 * N_TILES)
+  ) u_tam_forward (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_fwd),
+      .data_i ({eng_wpi, eng_wpc}),
+      .data_o ({tile_wpi, tile_wpc})
+  );
+
+  tam_pipe #(
+      .WIDTH(TAM_W * N_TILES)
+  ) u_tam_return (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_ret),
+      .data_i (tile_wpo),
+      .data_o (eng_wpo)
+  );
+
+  cascade_ring #(
+      .N_TILES(N_TILES),
+      .CASC_W (CASC_W)
+  ) u_cascade (
+      .casc_out_i(casc_out),
+      .stuck0_i  (casc_sa0),
+      .stuck1_i  (casc_sa1),
+      .swap_i    (casc_swap),
+      .casc_in_o (casc_in)
+  );
+
+  assign serial_chain[0] = eng_wsi;
+  assign eng_wso = serial_chain[N_TILES];
+
+  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_tile
+    assign chip_in[tile]  = {excl_in[tile], pi_val[tile], casc_in[tile]};
+    assign casc_out[tile] = chip_out[tile][CASC_W-1:0];
+
+    herd_tam_wrapper #(
+        .TAM_W      (TAM_W),
+        .IN_W       (IN_W),
+        .OUT_W      (OUT_W),
+        .IN_EXCLUDE (InExclude),
+        .OUT_EXCLUDE(OutExclude),
+        .IN_SAFE    (InSafe),
+        .OUT_SAFE   (OutSafe)
+    ) u_wrapper (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .wsc_i             (eng_wsc),
+        .wsi_i             (serial_chain[tile]),
+        .wso_o             (serial_chain[tile+1]),
+        .wpc_i             (tile_wpc[tile]),
+        .wpi_i             (tile_wpi),
+        .wpo_o             (tile_wpo[tile]),
+        .chip_wrp_func_i   (chip_in[tile]),
+        .wrp_chip_func_o   (chip_out[tile]),
+        .wrp_core_func_o   (core_in[tile]),
+        .core_wrp_func_i   (core_out[tile]),
+        .wrp_core_clk_en_o (core_clk_en[tile]),
+        .wrp_core_scan_en_o(core_scan_en[tile]),
+        .wrp_core_scan_o   (core_scan_in[tile]),
+        .core_wrp_scan_i   (core_scan_out[tile])
+    );
+
+    tile_model #(
+        .IN_W     (IN_W),
+        .OUT_W    (OUT_W),
+        .TAM_W    (TAM_W),
+        .MAX_CELLS(MaxCells)
+    ) u_tile (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .core_func_i    (core_in[tile]),
+        .core_func_o    (core_out[tile]),
+        .clk_en_i       (core_clk_en[tile]),
+        .scan_en_i      (core_scan_en[tile]),
+        .scan_i         (core_scan_in[tile]),
+        .scan_o         (core_scan_out[tile]),
+        .chain_len_i    (chain_len),
+        .flt_cell_sa0_i (flt_cell_sa0[tile*MaxCells+:MaxCells]),
+        .flt_cell_sa1_i (flt_cell_sa1[tile*MaxCells+:MaxCells]),
+        .flt_logic_sa0_i(flt_logic_sa0[tile*MaxCells+:MaxCells]),
+        .flt_logic_sa1_i(flt_logic_sa1[tile*MaxCells+:MaxCells]),
+        .flt_out_sa0_i  (flt_out_sa0[tile*(OUT_W-1)+:OUT_W-1]),
+        .flt_out_sa1_i  (flt_out_sa1[tile*(OUT_W-1)+:OUT_W-1]),
+        .flt_in_sa0_i   (flt_in_sa0[tile*(IN_W-1)+:IN_W-1]),
+        .flt_in_sa1_i   (flt_in_sa1[tile*(IN_W-1)+:IN_W-1])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chip inputs: random primary inputs and excluded bits every clock
+  // ---------------------------------------------------------------------------
+  // They change every clock during a mode check and at every START accept
+  // (the ripple through the cascade ring is costly in an event simulator).
+  bit chip_in_toggle = 1'b0;
+  int start_count = 0;
+  int start_count_seen = 0;
+
+  always @(posedge clk) begin
+    if (chip_in_toggle || start_count != start_count_seen) begin
+      start_count_seen = start_count;
+      for (int tile = 0; tile < N_TILES; tile++) begin
+        excl_in[tile] <= 1'($urandom);
+        pi_val[tile]  <= PiW'($urandom);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors, sampled at the falling edge (values settled after a rising edge)
+  // ---------------------------------------------------------------------------
+  longint edge_count = 0;
+  longint watchdog_edges = 4000000;
+  int errors = 0;
+  int cmd_index = 0;
+
+  bit e0_armed = 1'b0;
+  longint start_edge = 0;
+  longint irq_rise_edge = 0;
+  logic irq_prev = 1'b0;
+  int fetch_count = 0;
+  int serial_action_count = 0;
+  int serial_action_mark = 0;
+  bit first_ack_pending = 1'b0;
+  longint first_ack_edge = 0;
+  int fetch_mark = 0;
+  bit pshift_seen = 1'b0;
+  bit sshift_seen = 1'b0;
+  int strobe_shift[N_TILES];
+  int strobe_capture[N_TILES];
+  int strobe_update[N_TILES];
+
+  always @(posedge clk) edge_count <= edge_count + 1;
+
+  task automatic error(input string what);
+    errors++;
+    if (errors <= MaxErrors) $display("TEST FAILED: cmd %0d: %s", cmd_index, what);
+  endtask
+
+  always @(negedge clk) begin
+    if (edge_count > watchdog_edges) begin
+      $display("TEST FAILED: watchdog after %0d clocks (cmd %0d)", edge_count, cmd_index);
+      $fatal(1, "watchdog");
+    end
+    if (rst_n === 1'b1) begin
+      // The START accept edge is the next rising edge.
+      if (ctl_cyc && ctl_stb && !ctl_stall && ctl_we && ctl_adr == REG_CTRL && ctl_sel[0] &&
+          ctl_dat_w[CTRL_START] && e0_armed) begin
+        e0_armed   = 1'b0;
+        start_edge = edge_count + 1;
+        start_count++;
+        first_ack_pending = 1'b1;
+        for (int tile = 0; tile < N_TILES; tile++) begin
+          strobe_shift[tile]   = 0;
+          strobe_capture[tile] = 0;
+          strobe_update[tile]  = 0;
+        end
+      end
+      if (irq === 1'b1 && irq_prev !== 1'b1) irq_rise_edge = edge_count;
+      if (pat_cyc && pat_stb && !pat_stall) fetch_count++;
+      if (pat_cyc && pat_ack && first_ack_pending) begin
+        first_ack_pending = 1'b0;
+        first_ack_edge = edge_count + 1;
+      end
+      for (int tile = 0; tile < N_TILES; tile++) begin
+        // wpc_t is {shift, capture, update}
+        if (eng_wpc_bits[3*tile+2]) begin
+          strobe_shift[tile]++;
+          pshift_seen = 1'b1;
+        end
+        if (eng_wpc_bits[3*tile+1]) strobe_capture[tile]++;
+        if (eng_wpc_bits[3*tile]) strobe_update[tile]++;
+        // The excluded port passes straight through in every instruction.
+        if (chip_out_bits[tile*OUT_W+OUT_W-1] !== excl_in[tile] ||
+            core_in_bits[tile*IN_W+IN_W-1] !== excl_in[tile])
+          error($sformatf("tile %0d: excluded port not passed through", tile));
+      end
+      if (eng_wsc.shift_wr) sshift_seen = 1'b1;
+      if (eng_wsc.shift_wr || eng_wsc.capture_wr || eng_wsc.update_wr || !eng_wsc.wrstn)
+        serial_action_count++;
+    end
+    irq_prev = irq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host helpers
+  // ---------------------------------------------------------------------------
+  task automatic host_wr(input logic [7:0] adr, input logic [31:0] data);
+    bit err;
+    u_host.write(adr, data, err);
+    if (err) error($sformatf("write 0x%02h got ERR", adr));
+  endtask
+
+  task automatic host_rd(input logic [7:0] adr, output logic [31:0] data);
+    bit err;
+    u_host.read(adr, data, err);
+    if (err) error($sformatf("read 0x%02h got ERR", adr));
+  endtask
+
+  task automatic host_check(input logic [7:0] adr, input logic [31:0] expected,
+                            input logic [31:0] mask);
+    logic [31:0] data;
+    host_rd(adr, data);
+    if ((data & mask) !== (expected & mask))
+      error($sformatf(
+            "read 0x%02h = 0x%08h, expected 0x%08h under mask 0x%08h", adr, data, expected, mask));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Port-level mode check of every wrapper
+  // ---------------------------------------------------------------------------
+  tile_mode_e mode_expected[N_TILES];
+
+  task automatic check_modes(input int cycles);
+    logic [ IN_W-1:0] in_cells;
+    logic [OUT_W-1:0] out_cells;
+    in_cells = ~InExclude;
+    out_cells = ~OutExclude;
+    chip_in_toggle = 1'b1;
+    repeat (cycles) begin
+      @(negedge clk);
+      for (int tile = 0; tile < N_TILES; tile++) begin
+        string where;
+        where = $sformatf("tile %0d in mode %0d", tile, mode_expected[tile]);
+        case (mode_expected[tile])
+          MODE_NORMAL, MODE_BYPASS: begin
+            if (chip_out[tile] !== core_out[tile]) error({where, ": tile outputs not transparent"});
+            if (core_in[tile] !== chip_in[tile]) error({where, ": core inputs not transparent"});
+            if (core_clk_en[tile] !== 1'b1) error({where, ": core clock enable not 1"});
+            if (core_scan_en[tile] !== 1'b0) error({where, ": core scan enable not 0"});
+            if (mode_expected[tile] == MODE_NORMAL && tile_wpo[tile] !== '0)
+              error({where, ": WPO not 0"});
+          end
+          MODE_ISOLATE: begin
+            if ((chip_out[tile] & out_cells) !== (OutSafe & out_cells))
+              error({where, ": tile outputs not at their safe values"});
+            if ((core_in[tile] & in_cells) !== (InSafe & in_cells))
+              error({where, ": core inputs not at their safe values"});
+            if (core_clk_en[tile] !== 1'b1) error({where, ": core clock enable not 1"});
+            if (core_scan_en[tile] !== 1'b0) error({where, ": core scan enable not 0"});
+            if (tile_wpo[tile] !== '0) error({where, ": WPO not 0"});
+          end
+          MODE_INTEST: begin
+            if ((chip_out[tile] & out_cells) !== (OutSafe & out_cells))
+              error({where, ": tile outputs not at their safe values"});
+            if (core_clk_en[tile] !== 1'b0) error({where, ": core clock enable not 0"});
+            if (core_scan_en[tile] !== 1'b1) error({where, ": core scan enable not 1"});
+          end
+          default: begin
+            if ((core_in[tile] & in_cells) !== (InSafe & in_cells))
+              error({where, ": core inputs not at their safe values"});
+            if (core_clk_en[tile] !== 1'b0) error({where, ": core clock enable not 0"});
+            if (core_scan_en[tile] !== 1'b0) error({where, ": core scan enable not 0"});
+          end
+        endcase
+      end
+    end
+    chip_in_toggle = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Faults
+  // ---------------------------------------------------------------------------
+  task automatic clear_faults();
+    flt_cell_sa0  = '0;
+    flt_cell_sa1  = '0;
+    flt_logic_sa0 = '0;
+    flt_logic_sa1 = '0;
+    flt_out_sa0   = '0;
+    flt_out_sa1   = '0;
+    flt_in_sa0    = '0;
+    flt_in_sa1    = '0;
+  endtask
+
+  task automatic add_fault(input int tile, input int kind, input int index, input bit value);
+    int cell_bit;
+    int out_bit;
+    int in_bit;
+    cell_bit = tile * MaxCells + index;
+    out_bit  = tile * (OUT_W - 1) + index;
+    in_bit   = tile * (IN_W - 1) + index;
+    if (tile >= N_TILES) begin
+      error($sformatf("fault on tile %0d beyond N_TILES", tile));
+      return;
+    end
+    case (kind)
+      F_CELL: begin
+        if (value) flt_cell_sa1[cell_bit] = 1'b1;
+        else flt_cell_sa0[cell_bit] = 1'b1;
+      end
+      F_LOGIC: begin
+        if (value) flt_logic_sa1[cell_bit] = 1'b1;
+        else flt_logic_sa0[cell_bit] = 1'b1;
+      end
+      F_OUT: begin
+        if (value) flt_out_sa1[out_bit] = 1'b1;
+        else flt_out_sa0[out_bit] = 1'b1;
+      end
+      F_IN: begin
+        if (value) flt_in_sa1[in_bit] = 1'b1;
+        else flt_in_sa0[in_bit] = 1'b1;
+      end
+      default: error($sformatf("unknown fault kind %0d", kind));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Command interpreter
+  // ---------------------------------------------------------------------------
+  logic [31:0] script[5*ScriptCmds];
+  string rundir;
+  logic [63:0] fail_map_dut;
+  bit run_false_report;
+  int campaign_total = 0;
+  int campaign_hits = 0;
+  bit trace = 1'b0;
+
+  task automatic run_script();
+    cmd_e op;
+    logic [31:0] arg[4];
+    logic [31:0] data;
+    logic [31:0] data1;
+    int value;
+    bit found_end;
+    found_end = 1'b0;
+    for (cmd_index = 0; cmd_index < ScriptCmds; cmd_index++) begin
+      if ($isunknown(script[5*cmd_index])) begin
+        error("script ends without END");
+        break;
+      end
+      op = cmd_e'(script[5*cmd_index]);
+      for (int i = 0; i < 4; i++) arg[i] = script[5*cmd_index+1+i];
+      if (trace) $display("INFO: clock %0d cmd %0d op %0d", edge_count, cmd_index, op);
+      case (op)
+        C_END: begin
+          found_end = 1'b1;
+          break;
+        end
+        C_CONFIG: begin
+          if (arg[0] != N_TILES || arg[1] != TAM_W || arg[2] != CHAIN_LEN ||
+              arg[3] != (TAM_LATENCY | (IN_W << 8) | (OUT_W << 16) | (CASC_W << 24))) begin
+            $display("TEST FAILED: case parameters differ from the testbench parameters");
+            $fatal(1, "parameter mismatch");
+          end
+        end
+        C_TAMSPLIT: begin
+          if (arg[0] > TAM_LATENCY) error("forward TAM latency beyond TAM_LATENCY");
+          tam_fwd = 2'(arg[0]);
+          tam_ret = 2'(TAM_LATENCY - int'(arg[0]));
+        end
+        C_CHAIN: begin
+          if (arg[1] == 0) error("empty core chain");
+          chain_len[arg[0]] = 16'(arg[1]);
+        end
+        C_WR: host_wr(arg[0][7:0], arg[1]);
+        C_RD: host_check(arg[0][7:0], arg[1], arg[2]);
+        C_RDERR: begin
+          bit err;
+          if (arg[1][0]) u_host.write(arg[0][7:0], arg[2], err);
+          else u_host.read(arg[0][7:0], data, err);
+          if (!err) error($sformatf("access to 0x%02h not answered with ERR", arg[0]));
+        end
+        C_WAIT: repeat (arg[0]) @(posedge clk);
+        C_MEMCFG: begin
+          u_mem.latency_min = int'(arg[0]);
+          u_mem.latency_max = int'(arg[1]);
+          u_mem.stall_pct   = int'(arg[2]);
+        end
+        C_MEMERR: begin
+          u_mem.err_en   = arg[0][0];
+          u_mem.err_addr = arg[1];
+        end
+        C_MEMHANG: begin
+          u_mem.hang_en   = arg[0][0];
+          u_mem.hang_addr = arg[1];
+        end
+        C_FAULTCLR: clear_faults();
+        C_FAULT: add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0]);
+        C_ARM: e0_armed = 1'b1;
+        C_WAITIRQ: begin
+          value = 0;
+          while (irq !== 1'b1 && value < int'(arg[0])) begin
+            @(negedge clk);
+            value++;
+          end
+          if (irq !== 1'b1) begin
+            $display("TEST FAILED: cmd %0d: no interrupt within %0d clocks", cmd_index, arg[0]);
+            $fatal(1, "run did not end");
+          end
+          // Let the falling-edge monitor record the rising edge first.
+          @(posedge clk);
+        end
+        C_RUNTIME: begin
+          longint run_time;
+          longint record0_wait;
+          logic [31:0] stalls;
+          string tag;
+          string target;
+          int mode;
+          bit show;
+          run_time = irq_rise_edge - start_edge;
+          host_rd(REG_RUN_CYCLES, data);
+          host_rd(REG_STALL_CYCLES, stalls);
+          tag = $sformatf("latency%0d_stall%0d", arg[2], arg[3]);
+          if (arg[1][3:0] == 1) tag = {tag, "_beyond_bound"};
+          // Random STALL: inside the bound when record 0's ACK, counted from
+          // the clock its request is first presented (E0 + 2), comes within
+          // N_TILES - 2 clocks.
+          record0_wait = first_ack_edge - start_edge - 2;
+          mode = int'(arg[1][3:0]);
+          show = arg[1][4];
+          if (mode == 3) begin
+            if (show)
+              $display("FIGURE: record0_wait_%s = %0d (bound %0d)", tag, record0_wait, N_TILES - 2);
+            mode = (record0_wait <= N_TILES - 2) ? 0 : 2;
+          end
+          target = (mode == 0) ? "0" : (mode == 1) ? "> 0" : "any";
+          if (show) begin
+            $display("FIGURE: run_time_%s = %0d (target %0d)", tag, run_time,
+                     (mode == 0) ? longint'(arg[0]) : longint'(arg[0]) + longint'(stalls));
+            $display("FIGURE: stall_cycles_%s = %0d (target %s)", tag, stalls, target);
+          end
+          if (longint'(data) != run_time)
+            error($sformatf("RUN_CYCLES %0d differs from the measured %0d", data, run_time));
+          if (mode == 0 && stalls != 0) error($sformatf("%0d stall cycles", stalls));
+          if (mode == 1 && stalls == 0) error("no stall counted beyond the latency bound");
+          if (run_time != longint'(arg[0]) + ((mode == 0) ? 0 : longint'(stalls)))
+            error($sformatf("run time %0d, expected %0d + %0d stalls", run_time, arg[0], stalls));
+        end
+        C_WAITIDLE: begin
+          value = 0;
+          do begin
+            host_rd(REG_STATUS, data);
+            value += 3;
+          end while ((data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) && value < int'(arg[0]));
+          if (data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) begin
+            $display("TEST FAILED: cmd %0d: engine still busy after %0d clocks", cmd_index, arg[0]);
+            $fatal(1, "engine busy");
+          end
+        end
+        C_WAITEVENT: begin
+          @(negedge clk);
+          if (arg[0] == 0) pshift_seen = 1'b0;
+          else sshift_seen = 1'b0;
+          value = 0;
+          while (!((arg[0] == 0) ? pshift_seen : sshift_seen) && value < int'(arg[1])) begin
+            @(negedge clk);
+            value++;
+          end
+          if (value >= int'(arg[1])) error("awaited shift never came");
+        end
+        C_PINRESET: begin
+          @(negedge clk);
+          rst_n = 1'b0;
+          repeat (arg[0]) @(negedge clk);
+          rst_n = 1'b1;
+          repeat (4) @(posedge clk);
+        end
+        C_MODESET: mode_expected[arg[0]] = tile_mode_e'(arg[1]);
+        C_MODECHK: check_modes(int'(arg[0]));
+        C_FETCHMARK: fetch_mark = fetch_count;
+        C_NOFETCH: begin
+          if (fetch_count != fetch_mark)
+            error($sformatf("%0d pattern fetches after a refused START", fetch_count - fetch_mark));
+        end
+        C_FAILMAP: begin
+          logic [63:0] expected;
+          host_rd(REG_FAIL_MAP0, data);
+          host_rd(REG_FAIL_MAP1, data1);
+          fail_map_dut = {data1, data};
+          expected = {arg[1], arg[0]};
+          run_false_report = |(fail_map_dut & ~expected);
+          if (fail_map_dut !== expected)
+            error($sformatf("FAIL_MAP 0x%016h, model 0x%016h", fail_map_dut, expected));
+        end
+        C_DIAGCHK: begin
+          host_wr(REG_DIAG_INDEX, arg[0]);
+          host_rd(REG_DIAG_CTX0, data);
+          host_rd(REG_DIAG_CTX1, data1);
+          if (data !== arg[1] || data1 !== arg[2])
+            error($sformatf(
+                  "tile %0d context 0x%08h 0x%08h, model 0x%08h 0x%08h",
+                  arg[0],
+                  data,
+                  data1,
+                  arg[1],
+                  arg[2]
+                  ));
+          if (arg[3][0]) begin
+            campaign_total++;
+            // Reported on the right tile with the model's first failing
+            // pattern, beat and mask, and no report on a fault-free tile.
+            if (arg[1][31] && fail_map_dut[arg[0]] && data === arg[1] &&
+                data1[7:0] === arg[2][7:0] && !run_false_report)
+              campaign_hits++;
+          end
+        end
+        C_FIGURE: begin
+          real share;
+          share = (campaign_total == 0) ? 0.0 : 100.0 * campaign_hits / campaign_total;
+          $display("FIGURE: fault_campaign_located_pct = %0.1f (target %0d)", share, arg[0]);
+          $display("INFO: %0d of %0d seeded faults located", campaign_hits, campaign_total);
+          if (campaign_total == 0 || share < real'(arg[0]))
+            error($sformatf("fault campaign figure %0.1f below %0d", share, arg[0]));
+        end
+        C_STROBECHK: begin
+          logic [63:0] mask;
+          mask = {arg[3], arg[2]};
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            int want_shift;
+            int want_capture;
+            want_shift   = mask[tile] ? int'(arg[0] * arg[1]) : 0;
+            want_capture = mask[tile] ? int'(arg[0]) : 0;
+            if (strobe_shift[tile] != want_shift || strobe_capture[tile] != want_capture ||
+                strobe_update[tile] != 0)
+              error($sformatf(
+                    "tile %0d strobes shift %0d capture %0d update %0d, expected %0d %0d 0",
+                    tile,
+                    strobe_shift[tile],
+                    strobe_capture[tile],
+                    strobe_update[tile],
+                    want_shift,
+                    want_capture
+                    ));
+          end
+        end
+        C_CASC: begin
+          value = int'(arg[0]) * CASC_W + int'(arg[1]);
+          casc_sa0[value] = (arg[2] == 1);
+          casc_sa1[value] = (arg[2] == 2);
+          casc_swap[value] = (arg[2] == 3);
+        end
+        C_PRINT: $display("INFO: cmd %0d at clock %0d", arg[0], edge_count);
+        C_SERMARK: serial_action_mark = serial_action_count;
+        C_NOSER: begin
+          if (serial_action_count != serial_action_mark)
+            error($sformatf(
+                  "%0d serial control clocks after a refused command",
+                  serial_action_count - serial_action_mark
+                  ));
+        end
+        default: begin
+          $display("TEST FAILED: cmd %0d: unknown command %0d", cmd_index, op);
+          $fatal(1, "bad script");
+        end
+      endcase
+    end
+    if (!found_end) error("script has no END");
+  endtask
+
+  initial begin
+    int seed;
+    rst_n = 1'b0;
+    tam_fwd = '0;
+    tam_ret = 2'(TAM_LATENCY);
+    chain_len = '0;
+    casc_sa0 = '0;
+    casc_sa1 = '0;
+    casc_swap = '0;
+    excl_in = '0;
+    pi_val = '0;
+    fail_map_dut = '0;
+    run_false_report = 1'b0;
+    clear_faults();
+    for (int tile = 0; tile < N_TILES; tile++) mode_expected[tile] = MODE_NORMAL;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("watchdog=%d", seed)) watchdog_edges = seed;
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("rundir=%s", rundir)) begin
+      $display("TEST FAILED: no +rundir=<folder> given");
+      $fatal(1, "no rundir");
+    end
+    for (int i = 0; i < 5 * ScriptCmds; i++) script[i] = 'x;
+    $readmemh({rundir, "/script.hex"}, script);
+    u_mem.base = 32'h0;
+    u_mem.load({rundir, "/mem.hex"});
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    run_script();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1, "top-level test failed");
+    end
+  end
+
+endmodule
