@@ -238,10 +238,15 @@ WIR and the glitch-free mode change
 
 The WIR has a 4-bit shift stage and an update stage. The update stage holds
 the raw opcode, the one-hot mode (``wir_mode_t``) and the decoded path selects
-(``wrp_ctrl_t``), all flops, all loaded at one edge. Every functional and test
-mux in the wrapper is driven by one ``wrp_ctrl_t`` flop, never by a decode of
-the opcode and never by an OR of two flops, so every select changes once, at
-the UpdateWR edge, and shifting the WIR never touches the mode.
+(``wrp_ctrl_t``), all flops, all loaded at one edge. Every mux that drives a
+wrapper output, a core input or a core control is selected by ``wrp_ctrl_t``
+flops only, never by a decode of the opcode and never by an OR of two flops,
+so every select changes once, at the UpdateWR edge, and shifting the WIR never
+touches the mode. (Muxes that only feed flop D inputs, such as a segment head
+choosing WSI or WPI, may use the strobes.) A boundary cell's output mux has two
+select flops (safe value, then cell or update stage); where an instruction
+change flips both at the same edge, the third input can show for the skew
+between the two flops.
 
 .. list-table:: WIR actions (``wsc_i`` sampled at the rising edge; first match wins)
    :header-rows: 1
@@ -660,6 +665,10 @@ Timing
 Read latency is the number of clocks from the edge at which a request is
 accepted (``pat_stb_o`` high, ``pat_stall_i`` low) to the edge that samples its
 ACK; it is at least 1.
+The pattern slave must drop its pending responses when CYC falls, as
+Wishbone B4 requires: the engine ignores ACK and ERR while CYC is low, but a
+late response after a new run has raised CYC again would be taken for that
+run's record.
 
 ::
 
@@ -825,8 +834,9 @@ Registers
 accepted request one clock later, accepts back-to-back requests, honours
 ``ctl_sel_i`` on writes and answers ERR for any offset not listed. Writes to
 read-only registers are acknowledged and ignored. ``ctl_stall_o`` is high for
-one clock after a DIAG_INDEX write is accepted, so the next access sees the new
-tile; it is low otherwise.
+one clock after a DIAG_INDEX write is accepted and in the clock after a run's
+end edge, so the next access sees the new tile, or the context the run left,
+never a pipeline read; it is low otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -904,7 +914,9 @@ tile; it is low otherwise.
      - RW
      - 0
      - [15:0] clocks without ACK or ERR while CYC is high before an abort;
-       0 = off
+       0 = off. The count includes the clock in which a request is
+       presented, so the value must exceed the slave's longest read latency
+       plus its STALL clocks (1 always aborts)
    * - 0x40, 0x44
      - FAIL_MAP0, 1
      - RO
@@ -1017,8 +1029,9 @@ several commands of up to 32 bits, with UPDATE only on the last. In NORMAL the
 data-register chain is the N WBY flops.
 
 A SER_CMD write is refused (SER_REFUSED, nothing shifts) while a run or a
-serial command is busy, while WSC_SEL.EXTERNAL is 1, with OP 3, or in the clock after a SOFT_RESET is accepted (WRSTN is
-still low then). A WSC_SEL
+serial command is busy, while WSC_SEL.EXTERNAL is 1, or with OP 3. SER_BUSY
+reads 1 from the accept of a SOFT_RESET until its WRSTN pulse has ended, so a
+SER_CMD or a START in that window is refused as busy. A WSC_SEL
 write that changes the value while a run or a serial command is busy is
 refused (WSC_SEL_REFUSED). WRSTN reaching the wrappers is the AND of the
 engine's and, when selected, the external source's.
@@ -1042,7 +1055,8 @@ Errors and resets
    * - no ACK within FETCH_TIMEOUT clocks (not 0)
      - abort as for ERR with ERROR.FETCH_TIMEOUT and cause 2
    * - CTRL.ABORT during a run
-     - abort, cause 3, no error bit
+     - abort, cause 3, no error bit (an ERR or timeout that arrives in the
+       clock the abort is taken still sets its own error bit)
    * - START while a run or a serial command is busy
      - ERROR.START_BUSY; nothing changes; the running operation goes on
    * - START with no active tile, PAT_COUNT 0 or SHIFT_BEATS 0
@@ -1055,8 +1069,11 @@ Errors and resets
      - engine idle, all registers at reset values, WRSTN low while in reset,
        every wrapper NORMAL
    * - CTRL.SOFT_RESET
-     - a run is aborted (cause 3), a serial command stops at once, WRSTN low
-       for 2 clocks: every wrapper NORMAL; registers keep their values
+     - a run is aborted (cause 3) and a serial command stops at once; WRSTN
+       is driven low for 2 clocks once no run is busy (at once when idle,
+       after the aborted run's end edge otherwise, so every slot in flight is
+       sampled before its wrapper leaves INTEST): every wrapper NORMAL;
+       registers keep their values
    * - unmapped control address
      - ERR on the control slave
 

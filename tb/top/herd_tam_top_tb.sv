@@ -795,7 +795,9 @@ module herd_tam_top_tb
 
   initial begin
     int seed;
-    rst_n = 1'b0;
+    // Reset falls after time 0, so the asynchronous reset acts on the random
+    // initial state before the first clock edge, as it would on silicon.
+    rst_n = 1'b1;
     tam_fwd = '0;
     tam_ret = 2'(TAM_LATENCY);
     chain_len = '0;
@@ -819,6 +821,7 @@ module herd_tam_top_tb
     $readmemh({rundir, "/script.hex"}, script);
     u_mem.base = 32'h0;
     u_mem.load({rundir, "/mem.hex"});
+    #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(posedge clk);
