@@ -605,8 +605,9 @@ sampled by that edge.
      - pulse in the clock after an ABORT or SOFT_RESET write is accepted
    * - ``regs_soft_reset``
      - regs -> serial
-     - pulse in the clock after a SOFT_RESET write is accepted (it also
-       raises ``regs_run_abort``)
+     - pulse in the clock after a SOFT_RESET write is accepted while no run
+       is busy, else in the clock after the aborted run's end edge (the
+       accept raises ``regs_run_abort`` at once)
    * - ``seq_fetch_stop``
      - seq -> fetch
      - pulse when the run is aborted or ends: fetch drops CYC, empties the
@@ -1030,7 +1031,8 @@ data-register chain is the N WBY flops.
 
 A SER_CMD write is refused (SER_REFUSED, nothing shifts) while a run or a
 serial command is busy, while WSC_SEL.EXTERNAL is 1, or with OP 3. SER_BUSY
-reads 1 from the accept of a SOFT_RESET until its WRSTN pulse has ended, so a
+reads 1 from the clock after a SOFT_RESET is accepted through the last clock
+in which its WRSTN is low, so a
 SER_CMD or a START in that window is refused as busy. A WSC_SEL
 write that changes the value while a run or a serial command is busy is
 refused (WSC_SEL_REFUSED). WRSTN reaching the wrappers is the AND of the

@@ -99,7 +99,21 @@ Tests
        reads 1 in the clock after the START accept edge and a back-to-back
        second START is refused; START without byte 0 does nothing; RUN_END,
        ABORTED and cause set at the run end and cleared by START; ABORT and
-       SOFT_RESET pulses; SER_CMD fields, start pulse and SER_BUSY; SER_CMD
+       SOFT_RESET pulses; DIAG_CTX0/1 read back to back across a run's end
+       edge (the request right after it in every position, the checker's
+       read port returning 0 or junk while busy): reads up to the end edge
+       give 0, the clock after it is stalled exactly once, later reads give
+       the context the run left, never 0; SOFT_RESET while a run is busy
+       (drains of 1, TL + 2 and 6 clocks): ``regs_run_abort_o`` in the
+       clock after the accept, ``regs_soft_reset_o`` once, in one of the two
+       clocks after the end edge, none before; SOFT_RESET while idle and in
+       a serial command: pulse in the clock after the accept; STATUS read
+       every clock behind the SOFT_RESET: SER_BUSY 1 from the clock after
+       the accept to the end of the WRSTN pulse, RUN_BUSY 1 up to the end
+       edge; SER_CMD and START accepted in that window (before and after the
+       end edge, at each of the window's clocks while idle) refused with
+       SER_REFUSED or START_BUSY and no pulse; SER_CMD fields, start pulse
+       and SER_BUSY; SER_CMD
        refused with OP 3, while busy, while a run is busy, while WSC_SEL is
        external; WSC_SEL change refused while busy, same value allowed; pin
        reset in operation restores every reset value
@@ -166,7 +180,15 @@ Tests
        slot does not issue) and after it (ignored, the run completes); START
        refused with an empty mask, mask bits only above N_TILES, PAT_COUNT 0,
        SHIFT_BEATS 0 (no fetch, no strobe, STATUS unchanged), while a serial
-       command is busy and while a run is busy (the run completes unchanged)
+       command is busy and while a run is busy (the run completes unchanged);
+       diagnosis right after the run end: one tile's WPO inverted from a
+       random record on, DIAG_CTX0/1 read in a back-to-back burst whose
+       request k (k = 0 to 3) is presented in the clock after the end edge,
+       and once by a host that waits for ``irq_o``: reads up to the end edge
+       give 0, none is accepted in the clock after it, later ones give the
+       context of the bench's merge model (first failing pattern, beat and
+       mask, union, count); ``ctl_stall_o`` high in exactly that one clock
+       over the run; fail, done map and STATUS, a passing tile's context 0
      - N 16 / W 8 / L 256 / TL 0; N 4; N 4 / W 3 / L 15 / TL 2;
        N 64 / TL 3
 
@@ -186,6 +208,21 @@ Decisions where the specification is silent
   the end edge.
 - STALL_CYCLES in an abort during a stall counts the clocks from the issue
   edge of the missing record's slot to the clock before the abort edge.
+- The clock after a run's end edge stalls the control slave even with no
+  request waiting (the specification states it without condition).
+- SOFT_RESET while a run is busy: the soft reset pulse to the serial unit
+  may come in the clock after the end edge or one clock later; it may not
+  come while ``seq_run_busy_i`` is high. While idle it comes in the clock
+  after the accept, with the abort pulse (the internal interface table).
+- SER_BUSY after SOFT_RESET: 1 for accepts from the clock after the accept
+  edge up to edge P + WRSTN_CLOCKS, P the edge ending the soft reset pulse
+  (the last clock WRSTN is low, the serial unit driving WRSTN low for the
+  WRSTN_CLOCKS clocks after the pulse); at edge P + WRSTN_CLOCKS + 1 either
+  value passes, from the next edge on 0 (unless a command runs). A SER_CMD
+  or START accepted at any of the window's clocks must be refused.
+- The register bench's checker model returns 0 or random data while a run
+  is busy (the pipeline owns the context RAM's read port) and writes the
+  run's last context at the end edge.
 - The benches start with ``rst_n`` high and drop it at time 1, so the
   asynchronous reset takes effect before the first clock edge even from
   Verilator's random initial state.

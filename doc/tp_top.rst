@@ -41,8 +41,9 @@ Harness
   ``$value$plusargs("rundir=%s")``. ``script.hex`` is a stream of commands,
   five words each (opcode and four arguments): register writes, reads with an
   expected value and mask, waits, slave configuration, fault injection, pin
-  reset, port-level mode checks, run-time measurement, strobe counts and
-  context checks. The expected values and the fault list are in it;
+  reset, port-level mode checks, run-time measurement, strobe counts,
+  context checks, the WRSTN pulse against the run's end edge and the accept
+  edge of the last write against the end edge and the WRSTN pulse. The expected values and the fault list are in it;
   ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable copies.
 - Continuous checks: the excluded port passes straight through every clock
   in every instruction; the START accept edge E0 and the rising edge of
@@ -116,7 +117,8 @@ function and fault semantics, and from the specification:
 - Patterns from a seeded generator: random stimulus, or directed (all 0,
   all 1, 0x55/0xAA alternating by beat); the last pattern is the unload
   pattern. Masks: pattern 0 masked; lane s masked in beats ``b >= len_s``;
-  optionally random mask bits dropped. Lane bits at or above ``TAM_W`` and
+  optionally random mask bits dropped, or every lane that expects 0 masked
+  (for the soft-reset runs: a WPO forced to 0 then fails). Lane bits at or above ``TAM_W`` and
   the reserved byte carry junk, which the engine must ignore.
 - Expected context of every active tile: fail, first failing pattern, beat
   and mask, saturating fail count, failing-bit union; inactive tiles read
@@ -181,7 +183,18 @@ Tests
        SHIFT_BEATS 0 (START_CONFIG, no fetch, no strobe, status and maps
        unchanged); pin reset in a parallel shift and in a serial shift, soft
        reset mid-run: every wrapper NORMAL (readback and port check), then a
-       correct run
+       correct run; three more soft resets late in a fault-free run (pattern
+       1 or 2, a shift beat, each time a different tile's slot last to
+       issue) over patterns that compare only lanes expecting 1, so a slot
+       sampled after its wrapper left INTEST would fail: STATUS right after
+       the SOFT_RESET reads RUN_BUSY and SER_BUSY, a WIR broadcast (one run)
+       or a START (another) accepted after the end edge but before the
+       WRSTN pulse has ended is refused (SER_REFUSED, START_BUSY, checked
+       that it fell in that window), WRSTN low in one pulse of 2 clocks
+       starting no earlier than the clock after the end edge and at most 3
+       clocks later, aborted with cause 3, FAIL_MAP 0, every tile in
+       ABORT_MAP and none in DONE_MAP, every context 0, every wrapper
+       NORMAL; then a correct run
    * - ``top_corner_w3``
      - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
        (return)
@@ -251,4 +264,9 @@ every ``run_time_*`` equal to its formula with ``stall_cycles_*`` = 0 inside
 the bound; beyond the bound 10 stall cycles and run time = formula + 10.
 Negative controls: a first failing beat or a run time altered by one in a
 generated script, and RTL copies with the first failing beat off by one or
-the WPO mux selected one slot early, each make a test fail.
+the WPO mux selected one slot early, each make a test fail. The soft-reset
+runs of ``top_corner_n4`` fail on both simulators against an engine that
+drives WRSTN at the SOFT_RESET accept and has no SER_BUSY window: WRSTN five
+clocks before the end edge, a false fail on the tile whose slot issued last,
+SER_BUSY read 0, the WIR broadcast and the START after the end edge
+accepted.

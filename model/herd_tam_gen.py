@@ -24,7 +24,8 @@ C_END, C_CONFIG, C_TAMSPLIT, C_CHAIN, C_WR, C_RD, C_RDERR, C_WAIT = range(8)
 (C_WAITIDLE, C_WAITEVENT, C_PINRESET, C_MODESET, C_MODECHK, C_FETCHMARK,
  C_NOFETCH, C_FAILMAP) = range(16, 24)
 (C_DIAGCHK, C_FIGURE, C_STROBECHK, C_CASC, C_PRINT, C_SERMARK,
- C_NOSER) = range(24, 31)
+ C_NOSER, C_WRSTNMARK) = range(24, 32)
+C_WRSTNCHK, C_AFTEREND = range(32, 34)
 
 EV_PSHIFT, EV_SSHIFT = 0, 1
 RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND = 0, 1, 2, 3
@@ -177,9 +178,18 @@ class Bench:
         self.sc.wr("IRQ_STATUS", 1, note="clear IRQ_STATUS.DONE")
         self.sc.wr("IRQ_EN", 1, note="interrupt on DONE")
 
-    def make_patterns(self, pat_count, directed=False, mask_drop=0.0):
-        pats = model.PatternSet(self.params, self.chains, self.shift_beats, pat_count,
-                            self.rng, directed=directed, mask_drop=mask_drop)
+    def make_patterns(self, pat_count, directed=False, mask_drop=0.0,
+                      mask_ones=False, accept=None):
+        """A pattern set in memory; with accept, drawn again until
+        accept(pats) holds."""
+        for _ in range(100):
+            pats = model.PatternSet(self.params, self.chains, self.shift_beats,
+                                    pat_count, self.rng, directed=directed,
+                                    mask_drop=mask_drop, mask_ones=mask_ones)
+            if accept is None or accept(pats):
+                break
+        else:
+            sys.exit("no pattern set meets the case's condition")
         base = self.alloc(len(pats.words()))
         for index, word in enumerate(pats.words()):
             self.mem[base + index] = word
@@ -289,6 +299,78 @@ class Bench:
         self.sc.rd("IRQ_STATUS", 1, 1)
         self.check_maps(0, mask, 0, mask)
         return base
+
+    def soft_reset_run(self, label, pat_count, pattern, beat, tile,
+                       window_cmd=None):
+        """A fault-free inward run cut by CTRL.SOFT_RESET about when the slot
+        of `tile` in shift beat `beat` of pattern `pattern` issues.  Only lanes
+        that expect 1 are compared, so a slot sampled after its wrapper left
+        INTEST (WPO 0) would fail.  The run is aborted (cause software): no
+        tile fails, every active tile is aborted, WRSTN comes after the end
+        edge and every wrapper is NORMAL afterwards.  SER_BUSY reads 1 behind
+        the SOFT_RESET; window_cmd ("ser" or "start") is written after the end
+        edge, before the WRSTN pulse has ended, and is refused as busy."""
+        params = self.params
+        sc = self.sc
+        n_tiles = params.n_tiles
+        slot = (pattern * (self.shift_beats + 1) + beat) * n_tiles + tile
+        # The bench takes the SOFT_RESET 3 or 4 clocks after the wait (first
+        # shift seen, then WAIT): the slots around it must compare something.
+        near = [slot + delta for delta in range(-3, 4)]
+
+        def compares(pats):
+            for k in near:
+                pat, rest = divmod(k, n_tiles * (self.shift_beats + 1))
+                bt = rest // n_tiles
+                if pat < 1 or bt >= self.shift_beats or not pats.compared(pat, bt):
+                    return False
+            return True
+        pats, base = self.make_patterns(pat_count, mask_ones=True,
+                                        accept=compares)
+        all_tiles = self.all_tiles
+        sc.add(C_PRINT, len(sc.cmds), note=label)
+        self.program(base, pat_count, all_tiles)
+        self.inject({})
+        self.start(note=f"START, to be cut by a soft reset ({label})")
+        sc.add(C_WAITEVENT, EV_PSHIFT, 10000, note="wait for the first shift")
+        sc.add(C_WAIT, slot - 3, note=f"up to slot {slot}")
+        sc.add(C_WRSTNMARK, note="count WRSTN clocks from here")
+        sc.wr("CTRL", model.CTRL_SOFT_RESET, note="soft reset mid-run")
+        sc.rd("STATUS", model.ST_RUN_BUSY | model.ST_SER_BUSY,
+              model.ST_RUN_BUSY | model.ST_SER_BUSY,
+              note="run still draining, SER_BUSY from the SOFT_RESET")
+        error = 0
+        if window_cmd is not None:
+            sc.add(C_WAIT, 2, note="past the run's end edge")
+            if window_cmd == "ser":
+                sc.wr("SER_CMD", model.SER_WIR_BCAST | (model.OP_BYPASS << 16),
+                      note="WIR broadcast before the WRSTN pulse has ended")
+                error = model.ERR_SER_REFUSED
+            else:
+                sc.wr("CTRL", model.CTRL_START,
+                      note="START before the WRSTN pulse has ended")
+                error = model.ERR_START_BUSY
+        sc.add(C_WAITIRQ, 10000)
+        sc.add(C_WAITIDLE, 2000)
+        sc.add(C_WRSTNCHK, model.WRSTN_CLOCKS, 3,
+               note="WRSTN after the end edge, one pulse")
+        if window_cmd is not None:
+            sc.add(C_AFTEREND, R["SER_CMD"] if window_cmd == "ser" else R["CTRL"],
+                   note="the command fell between the end edge and WRSTN's end")
+        status = (model.ST_RUN_END | model.ST_ABORTED
+                  | (model.CAUSE_SOFTWARE << model.ST_CAUSE_SHIFT))
+        sc.rd("STATUS", status, 0xFF, note="aborted by the soft reset")
+        self.status = status
+        sc.rd("ERROR", error, model.ERR_ALL,
+              note="only the refused command's error bit")
+        sc.wr("ERROR", model.ERR_ALL)
+        sc.rd("IRQ_STATUS", 1, 1)
+        self.check_maps(0, all_tiles, 0, all_tiles)
+        self.check_contexts({})
+        self.opcodes = [model.OP_NORMAL] * n_tiles
+        self.modes = [model.MODE_NORMAL] * n_tiles
+        self.readback()
+        self.mode_check(40)
 
     def refused_start(self, label, pat_count, mask, shift_beats=None):
         """START with an illegal configuration: error bit, nothing runs,
@@ -626,6 +708,24 @@ def test_corner(bench):
     bench.broadcast(model.OP_INTEST)
     bench.run(pat_count, all_tiles, faults=bench.random_faults([0]),
               label="run after a soft reset")
+
+    # Soft reset late in a run, over patterns that compare only lanes
+    # expecting 1: the slots in flight are sampled before WRSTN, and a
+    # SER_CMD or START after the end edge but before WRSTN's end is refused.
+    if pat_count >= 3:
+        last_tile = params.n_tiles - 1
+        for label, pattern, beat, tile, cmd in (
+                ("soft reset in pattern 1", 1, bench.shift_beats // 2, 1, "ser"),
+                ("soft reset in pattern 2", 2, bench.shift_beats // 3,
+                 last_tile, "start"),
+                ("soft reset in pattern 1, late beat", 1,
+                 bench.shift_beats - 3, 2 % params.n_tiles, None)):
+            bench.broadcast(model.OP_INTEST)
+            bench.soft_reset_run(label, pat_count, pattern, beat, tile,
+                                 window_cmd=cmd)
+        bench.broadcast(model.OP_INTEST)
+        bench.run(pat_count, all_tiles, faults=bench.random_faults([2]),
+                  label="run after the soft resets")
 
 
 TESTS = {"wir": test_wir, "inward": test_inward, "campaign": test_campaign,

@@ -40,6 +40,9 @@ OP_NORMAL, OP_INTEST, OP_EXTEST, OP_ISOLATE, OP_BYPASS = 0x0, 0x1, 0x2, 0x3, 0xF
 MODE_NORMAL, MODE_BYPASS, MODE_INTEST, MODE_EXTEST, MODE_ISOLATE = 0, 1, 2, 3, 4
 
 SER_WIR_BCAST, SER_SCAN, SER_RESET = 0, 1, 2
+# Clocks of WRSTN low for a wrapper reset or a soft reset (spec: Serial
+# commands).
+WRSTN_CLOCKS = 2
 
 # Fault kinds of the behavioural tile.
 F_NONE, F_CELL, F_LOGIC, F_OUT, F_IN = 0, 1, 2, 3, 4
@@ -218,7 +221,7 @@ class PatternSet:
     """Records of one inward run: stimulus, expected, mask per shift beat."""
 
     def __init__(self, params, chains, shift_beats, pat_count, rng,
-                 directed=False, mask_drop=0.0, junk=True):
+                 directed=False, mask_drop=0.0, junk=True, mask_ones=False):
         self.params = params
         self.chains = chains
         self.shift_beats = shift_beats
@@ -256,6 +259,10 @@ class PatternSet:
                             if rng.random() < mask_drop:
                                 mask &= ~(1 << seg)
                 exp = resp if pat > 0 else rng.getrandbits(8) & lanes
+                # mask_ones: compare only the lanes that expect 1, so a WPO
+                # forced to 0 fails every compared lane.
+                if mask_ones:
+                    mask &= exp
                 stim_row.append(stim)
                 resp_row.append(resp)
                 exp_row.append(exp)
@@ -275,6 +282,11 @@ class PatternSet:
             self.expected.append(exp_row)
             self.mask.append(mask_row)
             self.records.append(rec_row)
+
+    def compared(self, pat, beat):
+        """Lanes compared in shift beat `beat` of pattern `pat` that expect 1."""
+        return (self.expected[pat][beat] & self.mask[pat][beat]
+                & self.params.lanes)
 
     def words(self):
         return [word for row in self.records for word in row]

@@ -62,16 +62,16 @@ module herd_tam_regs
   // ---------------------------------------------------------------------------
   // Elaboration checks and constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned ShiftBeatsResetInt = (CHAIN_LEN + TAM_W - 1) / TAM_W;
-  localparam logic [BEAT_W-1:0] ShiftBeatsReset = BEAT_W'(ShiftBeatsResetInt);
-  localparam logic [31:0] ConfigValue = {
+  localparam int unsigned SHIFT_BEATS_RESET_INT = (CHAIN_LEN + TAM_W - 1) / TAM_W;
+  localparam logic [BEAT_W-1:0] SHIFT_BEATS_RESET = BEAT_W'(SHIFT_BEATS_RESET_INT);
+  localparam logic [31:0] CONFIG_VALUE = {
     16'(CHAIN_LEN), 2'b00, 2'(TAM_LATENCY), 4'(TAM_W), 8'(N_TILES)
   };
-  // The soft reset holds WRSTN low from the edge after its pulse for
-  // WRSTN_CLOCKS clocks; a serial command accepted before then would shift
-  // while the wrappers are held in reset.
-  localparam int unsigned WrstHoldW = $clog2(WRSTN_CLOCKS + 1);
-  localparam logic [WrstHoldW-1:0] WrstHoldClocks = WrstHoldW'(WRSTN_CLOCKS - 1);
+  // The serial unit holds WRSTN low for WRSTN_CLOCKS clocks from the edge
+  // that ends the soft reset pulse; a serial command or a run started before
+  // then would reach wrappers still held in reset.
+  localparam int unsigned WRST_CNT_W = $clog2(WRSTN_CLOCKS + 1);
+  localparam logic [WRST_CNT_W-1:0] WRST_HOLD_CLOCKS = WRST_CNT_W'(WRSTN_CLOCKS);
 
   if (N_TILES < 4 || N_TILES > MAX_TILES) begin : g_bad_n_tiles
     $error("herd_tam_regs: N_TILES must be 4 to 64");
@@ -82,7 +82,7 @@ module herd_tam_regs
   if (TAM_LATENCY > MAX_TAM_LATENCY) begin : g_bad_tam_latency
     $error("herd_tam_regs: TAM_LATENCY must be 0 to 3");
   end
-  if (CHAIN_LEN < 1 || ShiftBeatsResetInt >= (1 << BEAT_W)) begin : g_bad_chain_len
+  if (CHAIN_LEN < 1 || SHIFT_BEATS_RESET_INT >= (1 << BEAT_W)) begin : g_bad_chain_len
     $error("herd_tam_regs: ceil(CHAIN_LEN / TAM_W) must be 1 to 4095");
   end
 
@@ -137,14 +137,21 @@ module herd_tam_regs
   logic                          run_start_q;
   logic                          run_abort_q;
   logic                          soft_reset_q;
+  logic                          soft_reset_pend_q;
   logic                          ser_start_q;
-  logic         [ WrstHoldW-1:0] wrst_hold_q;
+  logic         [WRST_CNT_W-1:0] wrst_hold_q;
 
   // Write data merged under the byte enables
   logic         [          31:0] ctl_wr_bits;
+  logic         [           1:0] wr_irq_en_value;
+  logic         [          31:2] wr_pat_base_value;
+  logic         [     PAT_W-1:0] wr_pat_count_value;
+  logic         [    BEAT_W-1:0] wr_shift_beats_value;
+  logic                          wr_run_mode_value;
+  logic         [   N_TILES-1:0] wr_tile_mask_value;
+  logic         [          15:0] wr_fetch_timeout_value;
+  logic         [TILE_IDX_W-1:0] wr_diag_index_value;
   logic         [          31:0] wr_ser_din_word;
-  logic         [   N_TILES-1:0] wr_tile_mask_bits;
-  logic         [   N_TILES-1:0] wr_tile_mask_data;
   logic                          wr_wsc_sel_value;
   ser_cmd_t                      ser_cmd_new;
 
@@ -160,6 +167,9 @@ module herd_tam_regs
   logic                          ctrl_abort;
   logic                          ctrl_soft_reset;
   logic                          ctrl_start;
+  logic                          soft_reset_req;
+  logic                          soft_reset_go;
+  logic                          soft_reset_busy;
   logic                          run_busy;
   logic                          ser_busy;
   logic                          start_cfg_bad;
@@ -245,8 +255,17 @@ module herd_tam_regs
 
   assign ctl_wr_bits = {{8{ctl_sel_i[3]}}, {8{ctl_sel_i[2]}}, {8{ctl_sel_i[1]}}, {8{ctl_sel_i[0]}}};
 
+  // Each register's new value is its register image merged with the write
+  // data, then cut to the stored field.
+  assign wr_irq_en_value = 2'(sel_merge(32'(irq_en_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_pat_base_value = 30'(sel_merge({pat_base_q, 2'b00}, ctl_dat_i, ctl_wr_bits) >> 2);
+  assign wr_pat_count_value = PAT_W'(sel_merge(32'(pat_count_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_shift_beats_value = BEAT_W'(sel_merge(32'(shift_beats_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_run_mode_value = 1'(sel_merge(32'(outward_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_fetch_timeout_value = 16'(sel_merge(32'(fetch_timeout_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_diag_index_value = TILE_IDX_W'(sel_merge(32'(diag_index_q), ctl_dat_i, ctl_wr_bits));
   assign wr_ser_din_word = sel_merge(ser_din_q, ctl_dat_i, ctl_wr_bits);
-  assign wr_wsc_sel_value = ctl_sel_i[0] ? ctl_dat_i[0] : wsc_ext_q;
+  assign wr_wsc_sel_value = 1'(sel_merge(32'(wsc_ext_q), ctl_dat_i, ctl_wr_bits));
 
   // Every SER_CMD field lies within one byte lane.
   always_comb begin
@@ -265,11 +284,12 @@ module herd_tam_regs
     end
   end
 
-  // Only the low N_TILES bits of the tile mask are stored.
-  assign wr_tile_mask_bits = N_TILES'({
-    wr_tile_mask1 ? ctl_wr_bits : 32'h0, wr_tile_mask0 ? ctl_wr_bits : 32'h0
+  // TILE_MASK0 and TILE_MASK1 are the two halves of one mask; only its low
+  // N_TILES bits are stored.
+  assign wr_tile_mask_value = N_TILES'({
+    sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_wr_bits : 32'h0),
+    sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_wr_bits : 32'h0)
   });
-  assign wr_tile_mask_data = N_TILES'({ctl_dat_i, ctl_dat_i});
 
   // ---------------------------------------------------------------------------
   // START, ABORT, SOFT_RESET and serial command checks
@@ -280,9 +300,21 @@ module herd_tam_regs
   assign ctrl_abort = ctrl_cmd[CTRL_ABORT] | ctrl_soft_reset;
   assign ctrl_start = ctrl_cmd[CTRL_START] & ~ctrl_abort;
 
+  // SOFT_RESET aborts a run at once, but its wrapper reset waits until no run
+  // is busy: WRSTN must not return a wrapper to NORMAL before every slot in
+  // flight has sampled its WPO. The pulse is set at the aborted run's end
+  // edge, or at the accept edge when idle; a SOFT_RESET accepted while one is
+  // pending merges with it, one accepted in the pulse clock gets a pulse of
+  // its own two clocks later.
+  assign soft_reset_req = ctrl_soft_reset | soft_reset_pend_q;
+  assign soft_reset_go = soft_reset_req & ~soft_reset_q & (~run_busy | seq_run_end_i);
+  // From the SOFT_RESET accept until the WRSTN pulse has ended the wrappers
+  // are being reset: the serial port reads busy.
+  assign soft_reset_busy = soft_reset_pend_q | soft_reset_q | (wrst_hold_q != '0);
+
   // Busy includes a start pulse not yet seen by the unit it starts.
   assign run_busy = seq_run_busy_i | run_start_q;
-  assign ser_busy = ser_busy_i | ser_start_q;
+  assign ser_busy = ser_busy_i | ser_start_q | soft_reset_busy;
 
   assign start_cfg_bad = (tile_mask_q == '0) | (pat_count_q == '0) | (shift_beats_q == '0);
   assign start_busy_err = ctrl_start & (run_busy | ser_busy);
@@ -291,8 +323,7 @@ module herd_tam_regs
 
   // A SER_CMD write always stores the value; it starts the command only when
   // nothing else owns the WSC and the operation is defined.
-  assign ser_refuse = run_busy | ser_busy | (wrst_hold_q != '0) | wsc_ext_q |
-      (ser_cmd_new.op == SER_RESERVED);
+  assign ser_refuse = run_busy | ser_busy | wsc_ext_q | (ser_cmd_new.op == SER_RESERVED);
   assign ser_refused_err = wr_ser_cmd & ser_refuse;
   assign ser_legal = wr_ser_cmd & ~ser_refuse;
 
@@ -361,25 +392,27 @@ module herd_tam_regs
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_start_q  <= 1'b0;
-      run_abort_q  <= 1'b0;
-      soft_reset_q <= 1'b0;
-      ser_start_q  <= 1'b0;
+      run_start_q       <= 1'b0;
+      run_abort_q       <= 1'b0;
+      soft_reset_q      <= 1'b0;
+      soft_reset_pend_q <= 1'b0;
+      ser_start_q       <= 1'b0;
     end else begin
-      run_start_q  <= start_legal;
-      run_abort_q  <= ctrl_abort;
-      soft_reset_q <= ctrl_soft_reset;
-      ser_start_q  <= ser_legal;
+      run_start_q       <= start_legal;
+      run_abort_q       <= ctrl_abort;
+      soft_reset_q      <= soft_reset_go;
+      soft_reset_pend_q <= soft_reset_req & ~soft_reset_go;
+      ser_start_q       <= ser_legal;
     end
   end
 
-  // Counts the clocks in which the serial controller's WRSTN is still low
-  // after a soft reset and a new command would reach the wrappers in reset.
+  // Counts the clocks in which the serial controller's WRSTN is low after a
+  // soft reset pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wrst_hold_q <= '0;
-    end else if (ctrl_soft_reset) begin
-      wrst_hold_q <= WrstHoldClocks;
+    end else if (soft_reset_q) begin
+      wrst_hold_q <= WRST_HOLD_CLOCKS;
     end else if (wrst_hold_q != '0) begin
       wrst_hold_q <= wrst_hold_q - 1'b1;
     end
@@ -392,7 +425,7 @@ module herd_tam_regs
     if (!rst_n) begin
       irq_en_q <= '0;
     end else if (wr_irq_en) begin
-      irq_en_q <= (irq_en_q & ~ctl_wr_bits[1:0]) | (ctl_dat_i[1:0] & ctl_wr_bits[1:0]);
+      irq_en_q <= wr_irq_en_value;
     end
   end
 
@@ -400,7 +433,7 @@ module herd_tam_regs
     if (!rst_n) begin
       pat_base_q <= '0;
     end else if (wr_pat_base) begin
-      pat_base_q <= (pat_base_q & ~ctl_wr_bits[31:2]) | (ctl_dat_i[31:2] & ctl_wr_bits[31:2]);
+      pat_base_q <= wr_pat_base_value;
     end
   end
 
@@ -408,17 +441,15 @@ module herd_tam_regs
     if (!rst_n) begin
       pat_count_q <= '0;
     end else if (wr_pat_count) begin
-      pat_count_q <= (pat_count_q & ~ctl_wr_bits[PAT_W-1:0]) |
-          (ctl_dat_i[PAT_W-1:0] & ctl_wr_bits[PAT_W-1:0]);
+      pat_count_q <= wr_pat_count_value;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shift_beats_q <= ShiftBeatsReset;
+      shift_beats_q <= SHIFT_BEATS_RESET;
     end else if (wr_shift_beats) begin
-      shift_beats_q <= (shift_beats_q & ~ctl_wr_bits[BEAT_W-1:0]) |
-          (ctl_dat_i[BEAT_W-1:0] & ctl_wr_bits[BEAT_W-1:0]);
+      shift_beats_q <= wr_shift_beats_value;
     end
   end
 
@@ -426,7 +457,7 @@ module herd_tam_regs
     if (!rst_n) begin
       outward_q <= 1'b0;
     end else if (wr_run_mode) begin
-      outward_q <= ctl_sel_i[0] ? ctl_dat_i[0] : outward_q;
+      outward_q <= wr_run_mode_value;
     end
   end
 
@@ -434,7 +465,7 @@ module herd_tam_regs
     if (!rst_n) begin
       tile_mask_q <= '0;
     end else if (wr_tile_mask0 | wr_tile_mask1) begin
-      tile_mask_q <= (tile_mask_q & ~wr_tile_mask_bits) | (wr_tile_mask_data & wr_tile_mask_bits);
+      tile_mask_q <= wr_tile_mask_value;
     end
   end
 
@@ -442,7 +473,7 @@ module herd_tam_regs
     if (!rst_n) begin
       fetch_timeout_q <= '0;
     end else if (wr_fetch_timeout) begin
-      fetch_timeout_q <= (fetch_timeout_q & ~ctl_wr_bits[15:0]) | (ctl_dat_i[15:0] & ctl_wr_bits[15:0]);
+      fetch_timeout_q <= wr_fetch_timeout_value;
     end
   end
 
@@ -450,8 +481,7 @@ module herd_tam_regs
     if (!rst_n) begin
       diag_index_q <= '0;
     end else if (wr_diag_index) begin
-      diag_index_q <= (diag_index_q & ~ctl_wr_bits[TILE_IDX_W-1:0]) |
-          (ctl_dat_i[TILE_IDX_W-1:0] & ctl_wr_bits[TILE_IDX_W-1:0]);
+      diag_index_q <= wr_diag_index_value;
     end
   end
 
@@ -486,7 +516,7 @@ module herd_tam_regs
     ctl_rd_data = '0;
     unique case (ctl_offset)
       REG_ID:            ctl_rd_data = ID_VALUE;
-      REG_CONFIG:        ctl_rd_data = ConfigValue;
+      REG_CONFIG:        ctl_rd_data = CONFIG_VALUE;
       REG_CTRL:          ctl_rd_data = '0;
       REG_STATUS: begin
         ctl_rd_data[STATUS_RUN_BUSY]     = run_busy;
@@ -546,8 +576,10 @@ module herd_tam_regs
   end
 
   // Every accepted request terminates in the next clock: ACK inside the map,
-  // ERR outside it. The stall lets the checker read the new DIAG_INDEX tile
-  // before the next access is accepted.
+  // ERR outside it. The stall lets the checker's registered context read
+  // catch up before the next access is accepted: with the new DIAG_INDEX tile
+  // after its write, and after a run's end edge with the DIAG_INDEX tile in
+  // place of the last pipeline read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_ack_q   <= 1'b0;
@@ -556,7 +588,7 @@ module herd_tam_regs
     end else begin
       ctl_ack_q   <= ctl_accept & ctl_hit;
       ctl_err_q   <= ctl_accept & ~ctl_hit;
-      ctl_stall_q <= wr_diag_index;
+      ctl_stall_q <= wr_diag_index | seq_run_end_i;
     end
   end
 

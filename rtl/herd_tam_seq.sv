@@ -84,7 +84,6 @@ module herd_tam_seq
   // ---------------------------------------------------------------------------
   // Issue stage
   // ---------------------------------------------------------------------------
-  logic                         st_idle;
   logic                         st_prefill;
   logic                         st_issue;
   logic                         st_drain;
@@ -102,7 +101,6 @@ module herd_tam_seq
   logic                         run_end;
   rec_t                         rec_cur;
 
-  assign st_idle         = (state_q == ST_IDLE);
   assign st_prefill      = (state_q == ST_PREFILL);
   assign st_issue        = (state_q == ST_ISSUE);
   assign st_drain        = (state_q == ST_DRAIN);
@@ -357,8 +355,7 @@ module herd_tam_seq
     regs_cfg_i.pat_base,
     regs_cfg_i.fetch_timeout,
     regs_cfg_i.tile_mask,
-    rec_cur.reserved,
-    st_idle
+    rec_cur.reserved
   };
 
 endmodule

@@ -29,13 +29,13 @@ module herd_tam_serial
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned ScanMax = 1 << SCAN_LEN_W;
-  localparam int unsigned WirChainLen = N_TILES * WIR_W;
-  localparam int unsigned ShiftMax = (WirChainLen > ScanMax) ? WirChainLen : ScanMax;
-  localparam int unsigned ShiftIdxW = $clog2(ShiftMax);
-  localparam logic [ShiftIdxW-1:0] WirShiftLast = ShiftIdxW'(WirChainLen - 1);
-  localparam int unsigned RstCntW = (WRSTN_CLOCKS > 1) ? $clog2(WRSTN_CLOCKS) : 1;
-  localparam logic [RstCntW-1:0] RstCntLast = RstCntW'(WRSTN_CLOCKS - 1);
+  localparam int unsigned SCAN_MAX = 1 << SCAN_LEN_W;
+  localparam int unsigned WIR_CHAIN_LEN = N_TILES * WIR_W;
+  localparam int unsigned SHIFT_MAX = (WIR_CHAIN_LEN > SCAN_MAX) ? WIR_CHAIN_LEN : SCAN_MAX;
+  localparam int unsigned SHIFT_IDX_W = $clog2(SHIFT_MAX);
+  localparam logic [SHIFT_IDX_W-1:0] WIR_SHIFT_LAST = SHIFT_IDX_W'(WIR_CHAIN_LEN - 1);
+  localparam int unsigned RST_CNT_W = (WRSTN_CLOCKS > 1) ? $clog2(WRSTN_CLOCKS) : 1;
+  localparam logic [RST_CNT_W-1:0] RST_CNT_LAST = RST_CNT_W'(WRSTN_CLOCKS - 1);
 
   if (N_TILES < 4 || N_TILES > MAX_TILES) begin : g_bad_n_tiles
     $error("herd_tam_serial: N_TILES must be 4 to 64");
@@ -53,44 +53,44 @@ module herd_tam_serial
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
-  ser_state_e                 ser_state_q;
-  ser_state_e                 ser_state_d;
-  logic                       ser_busy_q;
-  wsc_t                       ser_wsc_q;
-  wsc_t                       ser_wsc_d;
-  logic       [         31:0] ser_data_q;
-  logic       [         31:0] ser_data_d;
-  logic                       ser_data_en;
-  logic       [         31:0] ser_dout_q;
-  logic       [         31:0] ser_dout_d;
-  logic                       ser_dout_en;
-  logic       [ShiftIdxW-1:0] ser_shift_idx_q;
-  logic       [ShiftIdxW-1:0] ser_shift_idx_d;
-  logic       [ShiftIdxW-1:0] ser_shift_last_q;
-  logic       [ShiftIdxW-1:0] ser_shift_last_d;
-  logic                       ser_select_wir_q;
-  logic                       ser_select_wir_d;
-  logic                       ser_select_wir;
-  logic                       ser_do_update_q;
-  logic                       ser_do_update_d;
-  logic                       ser_scan_q;
-  logic                       ser_scan_d;
-  logic                       ser_rst_phase_q;
-  logic                       ser_rst_phase_d;
-  logic       [  RstCntW-1:0] ser_rst_cnt_q;
-  logic       [  RstCntW-1:0] ser_rst_cnt_d;
-  logic                       ser_rst_en;
-  logic                       ser_rst_last;
+  ser_state_e                   ser_state_q;
+  ser_state_e                   ser_state_d;
+  logic                         ser_busy_q;
+  wsc_t                         ser_wsc_q;
+  wsc_t                         ser_wsc_d;
+  logic       [           31:0] ser_data_q;
+  logic       [           31:0] ser_data_d;
+  logic                         ser_data_en;
+  logic       [           31:0] ser_dout_q;
+  logic       [           31:0] ser_dout_d;
+  logic                         ser_dout_en;
+  logic       [SHIFT_IDX_W-1:0] ser_shift_idx_q;
+  logic       [SHIFT_IDX_W-1:0] ser_shift_idx_d;
+  logic       [SHIFT_IDX_W-1:0] ser_shift_last_q;
+  logic       [SHIFT_IDX_W-1:0] ser_shift_last_d;
+  logic                         ser_select_wir_q;
+  logic                         ser_select_wir_d;
+  logic                         ser_select_wir;
+  logic                         ser_do_update_q;
+  logic                         ser_do_update_d;
+  logic                         ser_scan_q;
+  logic                         ser_scan_d;
+  logic                         ser_rst_phase_q;
+  logic                         ser_rst_phase_d;
+  logic       [  RST_CNT_W-1:0] ser_rst_cnt_q;
+  logic       [  RST_CNT_W-1:0] ser_rst_cnt_d;
+  logic                         ser_rst_en;
+  logic                         ser_rst_last;
 
-  logic                       cmd_start;
-  logic                       cmd_is_wir;
-  logic                       cmd_is_scan;
-  logic                       cmd_is_reset;
-  ser_state_e                 cmd_first_state;
-  logic                       shift_active;
-  logic                       shift_done;
-  logic                       shift_advance;
-  logic                       shift_sample;
+  logic                         cmd_start;
+  logic                         cmd_is_wir;
+  logic                         cmd_is_scan;
+  logic                         cmd_is_reset;
+  ser_state_e                   cmd_first_state;
+  logic                         shift_active;
+  logic                         shift_done;
+  logic                         shift_advance;
+  logic                         shift_sample;
 
   // ---------------------------------------------------------------------------
   // Command decode
@@ -120,7 +120,7 @@ module herd_tam_serial
   // WSO is the wrappers' flop output, stable in the shift clock: sample it at
   // the edge that ends the shift.
   assign shift_sample  = shift_active & ser_scan_q;
-  assign ser_rst_last  = ser_rst_phase_q & (ser_rst_cnt_q == RstCntLast);
+  assign ser_rst_last  = ser_rst_phase_q & (ser_rst_cnt_q == RST_CNT_LAST);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -157,7 +157,7 @@ module herd_tam_serial
 
   // Command fields latched at start, so later register writes cannot change a
   // running sequence.
-  assign ser_shift_last_d = cmd_is_wir ? WirShiftLast : ShiftIdxW'(regs_ser_cmd_i.length_m1);
+  assign ser_shift_last_d = cmd_is_wir ? WIR_SHIFT_LAST : SHIFT_IDX_W'(regs_ser_cmd_i.length_m1);
   assign ser_select_wir_d = cmd_is_wir | (cmd_is_scan & ~regs_ser_cmd_i.target_dr);
   assign ser_do_update_d  = cmd_is_wir | (cmd_is_scan & regs_ser_cmd_i.update);
   assign ser_scan_d       = cmd_is_scan;

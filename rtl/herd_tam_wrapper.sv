@@ -32,7 +32,11 @@ module herd_tam_wrapper
 );
 
   logic                  rst_sync_n;
+  // Only the BYPASS, INTEST and EXTEST bits gate strobes here; NORMAL and
+  // ISOLATE act through wir_ctrl alone.
+  /* verilator lint_off UNUSEDSIGNAL */
   wir_mode_t             wir_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
   wrp_ctrl_t             wir_ctrl;
   logic                  wir_wso;
   logic                  wby_wso;
@@ -82,7 +86,7 @@ module herd_tam_wrapper
   logic wby_capture_en;
   logic wby_shift_en;
 
-  assign wby_selected   = wir_mode.normal | wir_mode.bypass | wir_mode.intest | wir_mode.isolate;
+  assign wby_selected   = ~wir_ctrl.dr_wbr;
   assign wby_capture_en = wsc_dr_capture & wby_selected;
   assign wby_shift_en   = wsc_dr_shift & wby_selected;
 
@@ -110,7 +114,7 @@ module herd_tam_wrapper
   logic wbr_out_capture_en;
   logic wbr_update_en;
 
-  assign wbr_par_selected = wir_mode.intest | wir_mode.extest;
+  assign wbr_par_selected = wir_ctrl.wpp_wbr;
   assign wbr_ser_capture = wsc_dr_capture & wir_mode.extest;
   assign wbr_ser_shift = wsc_dr_shift & wir_mode.extest;
   assign wbr_ser_update = wsc_dr_update & wir_mode.extest;

@@ -1,5 +1,6 @@
 // Bound checker of herd_tam_regs: Wishbone B4 pipelined slave rules, sticky
-// error bits, and the single-clock command pulses to the run and serial units.
+// error bits, the single-clock command pulses to the run and serial units, and
+// the soft reset held back until no run is busy.
 module herd_tam_regs_sva
   import herd_tam_pkg::*;
 (
@@ -22,10 +23,13 @@ module herd_tam_regs_sva
     input logic                 regs_soft_reset_o,
     input logic                 regs_ser_start_o,
     input logic                 seq_run_busy_i,
+    input logic                 seq_run_end_i,
     input logic                 fetch_err_i,
     input logic                 fetch_timeout_i,
     input logic                 ser_busy_i,
-    input logic [    ERR_W-1:0] error_q
+    input logic [    ERR_W-1:0] error_q,
+    input logic                 soft_reset_pend_q,
+    input logic                 soft_reset_busy
 );
 
   logic                 sva_accept;
@@ -33,6 +37,7 @@ module herd_tam_regs_sva
   logic                 sva_wr_error;
   logic                 sva_wr_diag_index;
   logic                 sva_wr_start;
+  logic                 sva_wr_soft_reset;
   logic                 sva_wr_ser_cmd;
 
   assign sva_accept = ctl_cyc_i && ctl_stb_i && !ctl_stall_o;
@@ -41,6 +46,8 @@ module herd_tam_regs_sva
   assign sva_wr_diag_index = sva_accept && ctl_we_i && (sva_offset == REG_DIAG_INDEX);
   assign sva_wr_start = sva_accept && ctl_we_i && (sva_offset == REG_CTRL) && ctl_sel_i[0] &&
       ctl_dat_i[CTRL_START];
+  assign sva_wr_soft_reset = sva_accept && ctl_we_i && (sva_offset == REG_CTRL) && ctl_sel_i[0] &&
+      ctl_dat_i[CTRL_SOFT_RESET];
   assign sva_wr_ser_cmd = sva_accept && ctl_we_i && (sva_offset == REG_SER_CMD);
 
   // ---------------------------------------------------------------------------
@@ -64,9 +71,15 @@ module herd_tam_regs_sva
   assert property (@(posedge clk) disable iff (!rst_n) sva_wr_diag_index |=> ctl_stall_o)
   else $error("regs: no stall after a DIAG_INDEX write");
 
+  a_wb_stall_after_run_end :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_run_end_i |=> ctl_stall_o)
+  else $error("regs: no stall after a run's end edge");
+
   a_wb_stall_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) ctl_stall_o |-> $past(sva_wr_diag_index))
-  else $error("regs: stall without a DIAG_INDEX write one clock earlier");
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_stall_o |-> $past(
+      sva_wr_diag_index || seq_run_end_i
+  ))
+  else $error("regs: stall without a DIAG_INDEX write or a run end one clock earlier");
 
   // ---------------------------------------------------------------------------
   // Sticky error bits, cleared only by writing one
@@ -121,9 +134,42 @@ module herd_tam_regs_sva
   assert property (@(posedge clk) disable iff (!rst_n) !(regs_run_abort_o && regs_run_start_o))
   else $error("regs: run start together with an abort");
 
+  // ---------------------------------------------------------------------------
+  // Soft reset: the run abort at once, the wrapper reset once no run is busy
+  // ---------------------------------------------------------------------------
   a_soft_reset_aborts :
-  assert property (@(posedge clk) disable iff (!rst_n) regs_soft_reset_o |-> regs_run_abort_o)
-  else $error("regs: soft reset without the run abort pulse");
+  assert property (@(posedge clk) disable iff (!rst_n) sva_wr_soft_reset |=> regs_run_abort_o)
+  else $error("regs: SOFT_RESET without the run abort pulse in the next clock");
+
+  a_soft_reset_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_soft_reset_o |=> !regs_soft_reset_o)
+  else $error("regs: soft reset longer than one clock");
+
+  a_soft_reset_run_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_soft_reset_o |-> !seq_run_busy_i)
+  else $error("regs: soft reset pulse while a run is busy");
+
+  a_soft_reset_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_soft_reset_o |-> $past(
+      sva_wr_soft_reset || soft_reset_pend_q
+  ))
+  else $error("regs: soft reset pulse without a SOFT_RESET accepted or pending");
+
+  // A pending soft reset waits only for a busy run, so it cannot hang.
+  a_soft_reset_pend_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (soft_reset_pend_q && !seq_run_busy_i) |=> regs_soft_reset_o)
+  else $error("regs: soft reset still pending with no run busy");
+
+  a_soft_reset_ser_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) sva_wr_soft_reset |=> soft_reset_busy)
+  else $error("regs: serial port not busy in the clock after a SOFT_RESET accept");
+
+  // Nothing starts on the WSC or the TAM while the wrappers are being reset.
+  a_no_start_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (regs_ser_start_o || regs_run_start_o) |-> !soft_reset_busy)
+  else $error("regs: a serial command or a run started during a soft reset");
 
 endmodule
 
@@ -144,8 +190,11 @@ bind herd_tam_regs herd_tam_regs_sva u_herd_tam_regs_sva (
     .regs_soft_reset_o(regs_soft_reset_o),
     .regs_ser_start_o (regs_ser_start_o),
     .seq_run_busy_i   (seq_run_busy_i),
+    .seq_run_end_i    (seq_run_end_i),
     .fetch_err_i      (fetch_err_i),
     .fetch_timeout_i  (fetch_timeout_i),
     .ser_busy_i       (ser_busy_i),
-    .error_q          (error_q)
+    .error_q          (error_q),
+    .soft_reset_pend_q(soft_reset_pend_q),
+    .soft_reset_busy  (soft_reset_busy)
 );

@@ -231,7 +231,7 @@ bind herd_tam_seq herd_tam_seq_sva #(
     .seq_run_busy_o   (seq_run_busy_o),
     .seq_run_end_o    (seq_run_end_o),
     .seq_run_aborted_o(seq_run_aborted_o),
-    .st_idle          (st_idle),
+    .st_idle          (state_q == ST_IDLE),
     .st_prefill       (st_prefill),
     .st_issue         (st_issue),
     .st_drain         (st_drain),

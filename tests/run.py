@@ -31,6 +31,9 @@ SIM_MARK = "----- simulation -----\n"
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal",
                    "-Wno-lint", "-Wno-style", "--x-initial", "unique",
                    "--x-assign", "unique", "-DSIM", "-Irtl", "-Itb",
+                   # An implicit net in a bind or a testbench is a slip, and
+                   # an elaboration-time parameter check must stop the build.
+                   "-Wwarn-IMPLICIT", "-Werror-IMPLICIT", "-Werror-USERFATAL",
                    # Test models run for seconds: unoptimised C++ builds about
                    # six times faster and runs barely slower.
                    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]

@@ -58,7 +58,10 @@ module herd_tam_top_tb
     C_CASC      = 27,
     C_PRINT     = 28,
     C_SERMARK   = 29,
-    C_NOSER     = 30
+    C_NOSER     = 30,
+    C_WRSTNMARK = 31,
+    C_WRSTNCHK  = 32,
+    C_AFTEREND  = 33
   } cmd_e;
 
   typedef enum int {
@@ -374,6 +377,14 @@ module herd_tam_top_tb
   int strobe_shift[N_TILES];
   int strobe_capture[N_TILES];
   int strobe_update[N_TILES];
+  // WRSTN at the wrappers since the last mark: low clocks and the edges that
+  // began the first and the last of them.
+  int wrstn_low_clocks = 0;
+  longint wrstn_first_edge = -1;
+  longint wrstn_last_edge = -1;
+  // The last write accepted by the control slave.
+  longint last_write_edge = -1;
+  logic [7:0] last_write_adr = 8'h0;
 
   always @(posedge clk) edge_count <= edge_count + 1;
 
@@ -421,6 +432,15 @@ module herd_tam_top_tb
           error($sformatf("tile %0d: excluded port not passed through", tile));
       end
       if (eng_wsc.shift_wr) sshift_seen = 1'b1;
+      if (eng_wsc.wrstn === 1'b0) begin
+        if (wrstn_low_clocks == 0) wrstn_first_edge = edge_count;
+        wrstn_last_edge = edge_count;
+        wrstn_low_clocks++;
+      end
+      if (ctl_cyc && ctl_stb && !ctl_stall && ctl_we) begin
+        last_write_edge = edge_count + 1;
+        last_write_adr  = {ctl_adr[7:2], 2'b00};
+      end
       if (eng_wsc.shift_wr || eng_wsc.capture_wr || eng_wsc.update_wr || !eng_wsc.wrstn)
         serial_action_count++;
     end
@@ -783,6 +803,56 @@ module herd_tam_top_tb
                   "%0d serial control clocks after a refused command",
                   serial_action_count - serial_action_mark
                   ));
+        end
+        C_WRSTNMARK: begin
+          wrstn_low_clocks = 0;
+          wrstn_first_edge = -1;
+          wrstn_last_edge  = -1;
+        end
+        // WRSTN low for arg0 clocks in one pulse, starting no earlier than the
+        // clock after the run's end edge (the rising edge of irq_o) and at most
+        // arg1 clocks later: every slot in flight is sampled in INTEST.
+        C_WRSTNCHK: begin
+          if (wrstn_low_clocks != int'(arg[0]) ||
+              wrstn_last_edge - wrstn_first_edge + 1 != longint'(arg[0]))
+            error($sformatf(
+                  "WRSTN low %0d clocks from edge %0d to %0d, expected one pulse of %0d",
+                  wrstn_low_clocks,
+                  wrstn_first_edge,
+                  wrstn_last_edge,
+                  arg[0]
+                  ));
+          if (wrstn_first_edge < irq_rise_edge)
+            error($sformatf(
+                  "WRSTN low from edge %0d, before the run's end edge %0d",
+                  wrstn_first_edge,
+                  irq_rise_edge
+                  ));
+          else if (wrstn_first_edge > irq_rise_edge + longint'(arg[1]))
+            error($sformatf(
+                  "WRSTN low from edge %0d, %0d clocks after the run's end edge",
+                  wrstn_first_edge,
+                  wrstn_first_edge - irq_rise_edge
+                  ));
+          $display("INFO: cmd %0d: run end edge %0d, WRSTN low from edge %0d for %0d clocks",
+                   cmd_index, irq_rise_edge, wrstn_first_edge, wrstn_low_clocks);
+        end
+        // The last write went to offset arg0 and was accepted after the run's
+        // end edge while the WRSTN pulse of the soft reset had not ended.
+        C_AFTEREND: begin
+          if (last_write_adr != arg[0][7:0])
+            error($sformatf("last write to 0x%02h, expected 0x%02h", last_write_adr, arg[0]));
+          if (last_write_edge <= irq_rise_edge || wrstn_first_edge < 0 ||
+              last_write_edge > wrstn_last_edge + 1)
+            error($sformatf(
+                  "write of 0x%02h accepted at edge %0d: not between the end edge %0d and the end of WRSTN (edge %0d)",
+                  arg[0][7:0],
+                  last_write_edge,
+                  irq_rise_edge,
+                  wrstn_last_edge + 1
+                  ));
+          $display("INFO: cmd %0d: write of 0x%02h accepted %0d clocks after the run end edge",
+                   cmd_index, arg[0][7:0], last_write_edge - irq_rise_edge);
         end
         default: begin
           $display("TEST FAILED: cmd %0d: unknown command %0d", cmd_index, op);

@@ -169,10 +169,19 @@ module tb_engine_seq #(
     return TAM_W'((rec.expected & rec.mask) | (junk & ~rec.mask));
   endfunction
 
+  // A failing tile: from its record flip_from on, tile flip_tile returns
+  // flip_bits inverted, so every record whose mask covers them fails there.
+  int flip_tile = -1;
+  int flip_from = 0;
+  logic [TAM_W-1:0] flip_bits = '0;
+
   always @(posedge clk) begin
     logic [N_TILES-1:0][TAM_W-1:0] next;
     for (int k = 0; k < N_TILES; k++) if (rst_n && wpc[k].shift) shift_count[k]++;
-    for (int k = 0; k < N_TILES; k++) next[k] = tile_wpo(shift_count[k]);
+    for (int k = 0; k < N_TILES; k++) begin
+      next[k] = tile_wpo(shift_count[k]);
+      if (k == flip_tile && shift_count[k] >= flip_from) next[k] = next[k] ^ flip_bits;
+    end
     for (int i = 3; i > 0; i--) wpo_hist[i] <= wpo_hist[i-1];
     wpo_hist[0] <= next;
   end
@@ -223,6 +232,16 @@ module tb_engine_seq #(
       wpi_prev_valid = 1'b1;
       if (irq && !irq_prev) irq_rise_edge = now_edge() - 1;
       irq_prev <= irq;
+    end
+  end
+
+  // Control slave stall: counted every clock.
+  int ctl_stall_clocks = 0;
+  longint ctl_stall_last_edge = 0;
+  always @(posedge clk) begin
+    if (rst_n && ctl_stall === 1'b1) begin
+      ctl_stall_clocks++;
+      ctl_stall_last_edge = now_edge();
     end
   end
 
@@ -595,6 +614,141 @@ module tb_engine_seq #(
     wr(REG_ERROR, 32'h1 << err_bit);
   endtask
 
+  // Expected context of the failing tile, from the records of the run (the
+  // merge rule of the specification's checker section).
+  function automatic ctx_t flip_context(input int records);
+    ctx_t ctx;
+    rec_t rec;
+    logic [7:0] fail;
+    ctx = '0;
+    for (int r = flip_from; r < records; r++) begin
+      rec  = rec_t'(u_mem.read_word(run_base + 32'(4 * r)));
+      fail = 8'(flip_bits) & rec.mask & LANES;
+      if (fail != 8'h0) begin
+        if (ctx.fail_count != 16'hFFFF) ctx.fail_count++;
+        ctx.fail_union = ctx.fail_union | fail;
+        if (!ctx.fail) begin
+          ctx.fail = 1'b1;
+          ctx.first_pattern = PAT_W'(r / run_beats);
+          ctx.first_beat = BEAT_W'(r % run_beats);
+          ctx.first_mask = fail;
+        end
+      end
+    end
+    return ctx;
+  endfunction
+
+  // Diagnosis window right after a run's end: one tile fails, DIAG_INDEX
+  // shows it, and DIAG_CTX0/1 are read back to back across the end edge.
+  // lead >= 0: the host's request lead is presented in the clock after the
+  // end edge (the slave must stall it); lead < 0: the host reads when it
+  // sees irq_o. Reads accepted up to the end edge see a busy run (0); later
+  // ones the context the model expects; ctl_stall_o is high exactly in the
+  // clock after the end edge.
+  task automatic diag_end_run(input string name, input int lead, input int tile, input int patterns,
+                              input int beats);
+    ctx_t exp_ctx;
+    longint end_edge, accept;
+    int stalls_before, length;
+    logic [31:0] exp, data;
+    logic [63:0] tile_bit;
+    rec_t rec;
+    program_run(32'h0000_9000, patterns, beats, 1'b0, {64{1'b1}}, 1'b1);
+    run_base  = 32'h0000_9000;
+    run_beats = beats;
+    flip_tile = tile;
+    flip_bits = TAM_W'(LANES);
+    flip_from = $urandom_range(patterns * beats - 1);
+    exp_ctx   = flip_context(patterns * beats);
+    if (!exp_ctx.fail) begin
+      rec = rec_t'(u_mem.read_word(run_base + 32'(4 * flip_from)));
+      rec.mask = 8'hFF;
+      u_mem.write_word(run_base + 32'(4 * flip_from), rec);
+    end
+    exp_ctx = flip_context(patterns * beats);
+    wr(REG_DIAG_INDEX, 32'(tile));
+    start_run(32'h0000_9000, patterns, beats, 1'b0, {64{1'b1}});
+    stalls_before = ctl_stall_clocks;
+    end_edge = start_edge + N_TILES * patterns * (beats + 1) + N_TILES + TAM_LATENCY + 3;
+    length = (lead >= 0) ? lead + 6 : 4;
+    for (int i = 0; i < length; i++) begin
+      u_host.burst_we[i] = 1'b0;
+      u_host.burst_adr[i] = (i % 2) ? REG_DIAG_CTX1 : REG_DIAG_CTX0;
+      u_host.burst_wdata[i] = 32'h0;
+      u_host.burst_sel[i] = 4'hF;
+    end
+    if (lead >= 0) begin
+      // A burst called at edge X presents request i in the clock ending at
+      // X + 2 + i; request lead goes in the clock after the end edge.
+      while (now_edge() < end_edge - 1 - lead) @(posedge clk);
+    end else begin
+      // A synchronous host sees irq_o at the first edge after it rose.
+      do @(posedge clk); while (irq !== 1'b1 && now_edge() < end_edge + 100);
+    end
+    u_host.burst(length);
+    clocks(2);
+    checks++;
+    if (irq_rise_edge != end_edge)
+      fail_now(
+          $sformatf(
+          "%s: irq_o rose at edge %0d, expected the end edge %0d", name, irq_rise_edge, end_edge));
+    for (int i = 0; i < length; i++) begin
+      accept = u_host.burst_accept_edge[i];
+      if (u_host.burst_err[i]) fail_now($sformatf("%s: read %0d answered ERR", name, i));
+      if (accept == end_edge + 1)
+        fail_now($sformatf("%s: read %0d accepted in the clock after the end edge", name, i));
+      if (accept <= end_edge) exp = 32'h0;
+      else if (u_host.burst_adr[i] == REG_DIAG_CTX0)
+        exp = {exp_ctx.fail, 3'b000, exp_ctx.first_beat, exp_ctx.first_pattern};
+      else exp = {exp_ctx.fail_count, exp_ctx.fail_union, exp_ctx.first_mask};
+      checks++;
+      if (u_host.burst_rdata[i] !== exp)
+        fail_now($sformatf(
+                 "%s: tile %0d read %0d of 0x%02h accepted %0d edges after the end edge: 0x%08h, expected 0x%08h",
+                 name,
+                 tile,
+                 i,
+                 u_host.burst_adr[i],
+                 accept - end_edge,
+                 u_host.burst_rdata[i],
+                 exp
+                 ));
+    end
+    if (lead >= 0 && u_host.burst_accept_edge[lead] <= end_edge)
+      fail_now($sformatf("%s: bench timing, read %0d accepted before the end edge", name, lead));
+    checks++;
+    if (ctl_stall_clocks != stalls_before + 1)
+      fail_now($sformatf(
+               "%s: ctl_stall_o high %0d clocks over the run and its end, expected 1",
+               name,
+               ctl_stall_clocks - stalls_before
+               ));
+    else if (ctl_stall_last_edge != end_edge + 1)
+      fail_now($sformatf(
+               "%s: ctl_stall_o in the clock ending at edge %0d, end edge %0d",
+               name,
+               ctl_stall_last_edge,
+               end_edge
+               ));
+    // The window still shows the tile, and the maps and status the failure.
+    tile_bit = 64'h1 << tile;
+    expect_rd(REG_DIAG_CTX0, {exp_ctx.fail, 3'b000, exp_ctx.first_beat, exp_ctx.first_pattern},
+              $sformatf("%s: DIAG_CTX0 later", name));
+    expect_rd(REG_DIAG_CTX1, {exp_ctx.fail_count, exp_ctx.fail_union, exp_ctx.first_mask},
+              $sformatf("%s: DIAG_CTX1 later", name));
+    expect_rd(REG_FAIL_MAP0, tile_bit[31:0], $sformatf("%s: FAIL_MAP0", name));
+    expect_rd(REG_FAIL_MAP1, tile_bit[63:32], $sformatf("%s: FAIL_MAP1", name));
+    expect_rd(REG_DONE_MAP0, run_mask[31:0], $sformatf("%s: DONE_MAP0", name));
+    expect_rd(REG_DONE_MAP1, run_mask[63:32], $sformatf("%s: DONE_MAP1", name));
+    expect_rd(REG_STATUS, (32'h1 << STATUS_RUN_END) | (32'h1 << STATUS_ANY_FAIL), $sformatf(
+              "%s: STATUS", name));
+    // A passing tile's context is all zero.
+    wr(REG_DIAG_INDEX, 32'((tile + 1) % N_TILES));
+    expect_rd(REG_DIAG_CTX0, 32'h0, $sformatf("%s: DIAG_CTX0 of a passing tile", name));
+    expect_rd(REG_DIAG_CTX1, 32'h0, $sformatf("%s: DIAG_CTX1 of a passing tile", name));
+    flip_tile = -1;
+  endtask
+
   initial begin : watchdog
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
@@ -714,7 +868,16 @@ module tb_engine_seq #(
       if (u_mem.accepted_count != 24) fail_now("run_with_refused_start: records refetched");
     end
 
-    // 5. A clean run after everything above.
+    // 5. Diagnosis window right after the run end: a read pipelined right
+    //    behind the end edge (each request position) and a read on irq_o.
+    u_mem.latency_min = 1;
+    u_mem.latency_max = N_TILES - 2;
+    u_mem.stall_pct   = 0;
+    for (int lead = 0; lead < 4; lead++)
+    diag_end_run($sformatf("diag_at_end_%0d", lead), lead, (5 * lead + 3) % N_TILES, 3, 6);
+    diag_end_run("diag_on_irq", -1, N_TILES - 1, 2, 5);
+
+    // 6. A clean run after everything above.
     full_run("final", 32'h0000_6000, 2, 7, 1'b0, all_tiles, 1'b1, 1'b0);
     idle_checking = 1'b1;
     clocks(3 * N_TILES);

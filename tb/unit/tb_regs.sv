@@ -112,30 +112,56 @@ module tb_regs #(
   // ---------------------------------------------------------------------------
   // Sequencer: busy from the edge ending the start pulse; a run lasts run_len
   // clocks (0 = until end_now is raised), then one end pulse with the outcome.
+  // With abort_end_delay > 0 an abort pulse taken at edge Ax ends the run at
+  // edge Ax + abort_end_delay (aborted, cause software), as the sequencer's
+  // drain does. At the end edge the tile post_ctx_tile gets post_ctx when
+  // post_ctx_en is set: the checker's last context write.
   int run_len = 8;
   bit end_now = 1'b0;
   bit end_aborted = 1'b0;
   abort_cause_e end_cause = CAUSE_NONE;
   int run_left;
+  int abort_end_delay = 0;
+  int abort_left = -1;
+  longint run_end_edge = 0;
+  bit post_ctx_en = 1'b0;
+  int post_ctx_tile = 0;
+  ctx_t post_ctx;
+  ctx_t ctx_table[64];
   always @(posedge clk or negedge rst_n) begin
+    bit end_by_abort;
     if (!rst_n) begin
       seq_run_busy <= 1'b0;
       seq_run_end <= 1'b0;
       seq_run_aborted <= 1'b0;
       seq_abort_cause <= CAUSE_NONE;
-      run_left = 0;
+      run_left   = 0;
+      abort_left = -1;
     end else begin
+      end_by_abort = 1'b0;
       if (seq_run_end) begin
+        run_end_edge = u_host.edge_count + 1;
+        if (post_ctx_en) ctx_table[post_ctx_tile] = post_ctx;
         seq_run_busy <= 1'b0;
         seq_run_end <= 1'b0;
         seq_run_aborted <= 1'b0;
         seq_abort_cause <= CAUSE_NONE;
+        abort_left = -1;
       end else if (seq_run_busy) begin
         if (run_left > 0) run_left--;
-        if ((run_len > 0 && run_left == 0) || end_now) begin
+        if (abort_left > 0) begin
+          abort_left--;
+          if (abort_left == 0) end_by_abort = 1'b1;
+        end
+        if (regs_run_abort && abort_end_delay > 0 && abort_left < 0) begin
+          if (abort_end_delay == 1) end_by_abort = 1'b1;
+          else abort_left = abort_end_delay - 1;
+        end
+        if ((run_len > 0 && run_left == 0) || end_now || end_by_abort) begin
           seq_run_end <= 1'b1;
-          seq_run_aborted <= end_aborted;
-          seq_abort_cause <= end_aborted ? end_cause : CAUSE_NONE;
+          seq_run_aborted <= end_aborted | end_by_abort;
+          seq_abort_cause <= end_by_abort ? CAUSE_SOFTWARE : end_aborted ? end_cause : CAUSE_NONE;
+          abort_left = -1;
         end
       end
       if (regs_run_start) begin
@@ -165,12 +191,23 @@ module tb_regs #(
         ser_busy <= 1'b1;
         ser_left = ser_len;
       end
+      // A soft reset stops a serial command at once (its WRSTN pulse follows).
+      if (regs_soft_reset) begin
+        ser_busy <= 1'b0;
+        ser_left = 0;
+      end
     end
   end
 
-  // Checker's diagnosis port: the context RAM's registered read of DIAG_INDEX.
-  ctx_t ctx_table[64];
-  always @(posedge clk) diag_ctx <= ctx_table[regs_diag_index];
+  // Checker's diagnosis port: the context RAM's registered read of DIAG_INDEX
+  // while no run is busy. While a run is busy the pipeline owns the read port:
+  // the data is another slot's context (random with diag_junk_random, else 0).
+  bit diag_junk_random = 1'b0;
+  always @(posedge clk) begin
+    if (!seq_run_busy) diag_ctx <= ctx_table[regs_diag_index];
+    else if (diag_junk_random) diag_ctx <= ctx_t'({$urandom, $urandom});
+    else diag_ctx <= '0;
+  end
 
   // ---------------------------------------------------------------------------
   // Monitors of the unit's pulses and stall
@@ -181,7 +218,12 @@ module tb_regs #(
   logic [31:0] ser_din_at_start;
   run_cfg_t cfg_at_start;
   logic prev_start = 1'b0, prev_abort = 1'b0, prev_soft = 1'b0, prev_ser = 1'b0;
+  // SOFT_RESET window: SER_BUSY reads 1 from the clock after the accept edge
+  // until the WRSTN pulse (WRSTN_CLOCKS clocks after the soft reset pulse) ends.
+  longint soft_accept_edge = 0;
+  bit soft_pending = 1'b0;
   always @(posedge clk) begin
+    if (!rst_n) soft_pending = 1'b0;
     if (rst_n) begin
       if (regs_run_start) begin
         start_count++;
@@ -195,6 +237,12 @@ module tb_regs #(
       if (regs_soft_reset) begin
         soft_count++;
         soft_edge = u_host.edge_count + 1;
+        soft_pending = 1'b0;
+      end
+      if (ctl_cyc && ctl_stb && !ctl_stall && ctl_we && {ctl_adr[7:2], 2'b00} == REG_CTRL &&
+          ctl_sel[0] && ctl_wdat[CTRL_SOFT_RESET]) begin
+        soft_accept_edge = u_host.edge_count + 1;
+        soft_pending = 1'b1;
       end
       if (regs_ser_start) begin
         ser_start_count++;
@@ -371,6 +419,23 @@ module tb_regs #(
     return word ? wide[63:32] : wide[31:0];
   endfunction
 
+  // SER_BUSY from a SOFT_RESET for an access accepted at edge accept: from the
+  // clock after the SOFT_RESET accept edge until the WRSTN pulse has ended (the
+  // pulse is low in the WRSTN_CLOCKS clocks after the soft reset pulse).
+  function automatic bit soft_busy_expected(input longint accept);
+    if (soft_accept_edge == 0 || accept <= soft_accept_edge) return 1'b0;
+    if (soft_pending) return 1'b1;
+    return (soft_edge > soft_accept_edge) && (accept <= soft_edge + WRSTN_CLOCKS);
+  endfunction
+
+  function automatic logic [31:0] ctx0_word(input ctx_t ctx);
+    return {ctx.fail, 3'b000, ctx.first_beat, ctx.first_pattern};
+  endfunction
+
+  function automatic logic [31:0] ctx1_word(input ctx_t ctx);
+    return {ctx.fail_count, ctx.fail_union, ctx.first_mask};
+  endfunction
+
   function automatic logic [31:0] expected_value(input logic [7:0] adr);
     logic [31:0] value;
     ctx_t ctx;
@@ -382,7 +447,7 @@ module tb_regs #(
       REG_CTRL: value = 32'h0;
       REG_STATUS: begin
         value[STATUS_RUN_BUSY] = seq_run_busy;
-        value[STATUS_SER_BUSY] = ser_busy;
+        value[STATUS_SER_BUSY] = ser_busy | soft_busy_expected(u_host.last_accept_edge);
         value[STATUS_RUN_END] = model_run_end;
         value[STATUS_ABORTED] = model_aborted;
         value[STATUS_CAUSE_LSB+:2] = model_cause;
@@ -535,6 +600,277 @@ module tb_regs #(
     wr_model(REG_PAT_COUNT, 32'd3, 4'hF);
     wr_model(REG_SHIFT_BEATS, 32'd5, 4'hF);
     wr_model(REG_TILE_MASK0, 32'h0000_0005, 4'hF);
+  endtask
+
+  // A DIAG_CTX read burst across a run's end edge. The run ends lead clocks
+  // after the burst's first request; the first request after the end edge is
+  // presented in the clock after it (a pipelined host reading at once). Reads
+  // accepted up to the end edge see a busy run (0); the clock after the end
+  // edge is stalled; later reads see the context the run left.
+  task automatic diag_end_trial(input int trial, input int lead, inout int cover_ctx0,
+                                inout int cover_ctx1);
+    int tile, count_before, first_after;
+    ctx_t post;
+    longint end_edge, accept;
+    logic [31:0] exp;
+    tile = $urandom_range(63);
+    wr_model(REG_DIAG_INDEX, 32'(tile), 4'hF);
+    post = ctx_t'({$urandom, $urandom});
+    post.fail = 1'b1;
+    post.fail_count[0] = 1'b1;
+    post_ctx_tile = tile;
+    post_ctx = post;
+    post_ctx_en = 1'b1;
+    diag_junk_random = trial[0];
+    end_aborted = 1'b0;
+    end_cause = CAUSE_NONE;
+    run_len = 0;
+    legal_start($sformatf("diagnosis at the run end %0d: START", trial));
+    for (int i = 0; i < 10; i++) begin
+      u_host.burst_we[i] = 1'b0;
+      u_host.burst_adr[i] = ((i + trial / 6) % 2) ? REG_DIAG_CTX1 : REG_DIAG_CTX0;
+      u_host.burst_wdata[i] = 32'h0;
+      u_host.burst_sel[i] = 4'hF;
+    end
+    count_before = stall_count;
+    fork
+      u_host.burst(10);
+      begin
+        // The burst's first edge, then lead clocks; end_now is sampled at the
+        // next edge, so the end edge is two edges later.
+        @(posedge clk);
+        repeat (lead) @(posedge clk);
+        @(negedge clk);
+        end_now = 1'b1;
+      end
+    join
+    end_now = 1'b0;
+    clocks(2);
+    model_run_end = 1'b1;
+    model_aborted = 1'b0;
+    model_cause = 2'd0;
+    model_done = 1'b1;
+    end_edge = run_end_edge;
+    first_after = -1;
+    for (int i = 0; i < 10; i++) begin
+      accept = u_host.burst_accept_edge[i];
+      if (u_host.burst_err[i]) fail_now($sformatf("diagnosis at the run end %0d: ERR", trial));
+      if (accept == end_edge + 1)
+        fail_now($sformatf(
+                 "diagnosis at the run end %0d: read %0d accepted in the clock after the end edge",
+                 trial,
+                 i
+                 ));
+      if (accept > end_edge && first_after < 0) first_after = i;
+      if (u_host.burst_adr[i] == REG_DIAG_CTX0)
+        exp = (accept <= end_edge) ? 32'h0 : ctx0_word(post);
+      else exp = (accept <= end_edge) ? 32'h0 : ctx1_word(post);
+      check32($sformatf(
+              "diagnosis at the run end %0d: read %0d of 0x%02h accepted %0d edges after the end edge",
+              trial,
+              i,
+              u_host.burst_adr[i],
+              accept - end_edge
+              ), u_host.burst_rdata[i], exp);
+    end
+    if (first_after > 0 && u_host.burst_accept_edge[first_after-1] <= end_edge) begin
+      // Presented in the clock after the end edge.
+      if (u_host.burst_adr[first_after] == REG_DIAG_CTX0) cover_ctx0++;
+      else cover_ctx1++;
+    end
+    checks++;
+    if (stall_count != count_before + 1)
+      fail_now($sformatf(
+               "diagnosis at the run end %0d: STALL high %0d clocks, expected 1",
+               trial,
+               stall_count - count_before
+               ));
+    else if (stall_edge != end_edge + 1)
+      fail_now($sformatf(
+               "diagnosis at the run end %0d: STALL in the clock ending at edge %0d, end edge %0d",
+               trial,
+               stall_edge,
+               end_edge
+               ));
+    post_ctx_en = 1'b0;
+    diag_junk_random = 1'b0;
+  endtask
+
+  // CTRL.SOFT_RESET and a burst behind it: STATUS every clock, and at cmd_pos a
+  // SER_CMD (cmd_kind 1) or START (cmd_kind 2) write. busy: a run is busy and
+  // ends delay clocks after the abort is taken. Checks the abort and soft
+  // reset pulses, SER_BUSY and RUN_BUSY in every clock, and that the command
+  // is refused as busy when accepted in the window.
+  task automatic soft_reset_trial(input string name, input bit busy, input int delay,
+                                  input int cmd_kind, input int cmd_pos, input bit ser_running);
+    int length, abort_before, soft_before, start_before, ser_before;
+    longint accept, end_edge, window_end, cmd_edge, edge_at;
+    bit started, ser_started;
+    logic [31:0] status;
+    program_good_config();
+    if (ser_running) begin
+      ser_len = 40;
+      wr(REG_SER_CMD, 32'h0000_1F01);
+      ser_cmd_known = 1'b0;
+      clocks(1);
+    end
+    if (busy) begin
+      run_len = 0;
+      abort_end_delay = delay;
+      legal_start({name, ": START"});
+    end
+    length = busy ? delay + 14 : 10;
+    for (int i = 0; i < length; i++) begin
+      u_host.burst_we[i] = 1'b0;
+      u_host.burst_adr[i] = REG_STATUS;
+      u_host.burst_wdata[i] = 32'h0;
+      u_host.burst_sel[i] = 4'hF;
+    end
+    u_host.burst_we[0] = 1'b1;
+    u_host.burst_adr[0] = REG_CTRL;
+    u_host.burst_wdata[0] = 32'h1 << CTRL_SOFT_RESET;
+    if (cmd_kind != 0) begin
+      u_host.burst_we[cmd_pos] = 1'b1;
+      u_host.burst_adr[cmd_pos] = (cmd_kind == 1) ? REG_SER_CMD : REG_CTRL;
+      u_host.burst_wdata[cmd_pos] = (cmd_kind == 1) ? 32'h0000_0101 : 32'h1 << CTRL_START;
+    end
+    abort_before = abort_count;
+    soft_before  = soft_count;
+    start_before = start_count;
+    ser_before   = ser_start_count;
+    u_host.burst(length);
+    clocks(4);
+    accept = u_host.burst_accept_edge[0];
+    cmd_edge = (cmd_kind != 0) ? u_host.burst_accept_edge[cmd_pos] : 0;
+    started = (start_count != start_before);
+    ser_started = (ser_start_count != ser_before);
+    checks++;
+    if (abort_count != abort_before + 1 || abort_edge != accept + 1)
+      fail_now({name, ": regs_run_abort_o not pulsed once in the clock after the accept edge"});
+    checks++;
+    if (soft_count != soft_before + 1) begin
+      fail_now($sformatf("%s: %0d soft reset pulses, expected 1", name, soft_count - soft_before));
+    end else if (busy) begin
+      end_edge = run_end_edge;
+      if (end_edge != accept + 1 + delay)
+        fail_now($sformatf(
+                 "%s: bench run ended at edge %0d, not %0d", name, end_edge, accept + 1 + delay));
+      if (soft_edge <= end_edge)
+        fail_now($sformatf(
+                 "%s: soft reset pulse in the clock ending at edge %0d, a run busy until the end edge %0d",
+                 name,
+                 soft_edge,
+                 end_edge
+                 ));
+      else if (soft_edge > end_edge + 2)
+        fail_now($sformatf(
+                 "%s: soft reset pulse at edge %0d, %0d clocks after the run end edge",
+                 name,
+                 soft_edge,
+                 soft_edge - end_edge
+                 ));
+    end else if (soft_edge != accept + 1) begin
+      fail_now(
+          $sformatf(
+          "%s: soft reset pulse at edge %0d while idle, expected %0d", name, soft_edge, accept + 1
+          ));
+    end
+    // The window ends WRSTN_CLOCKS clocks after the soft reset pulse; while a
+    // run is busy that pulse comes after the end edge at the earliest.
+    window_end = soft_edge;
+    if (busy && window_end <= run_end_edge) window_end = run_end_edge + 1;
+    window_end += WRSTN_CLOCKS;
+    // One message per trial and kind of wrong STATUS bit.
+    begin
+      string busy_wrong, late_wrong, run_wrong;
+      busy_wrong = "";
+      late_wrong = "";
+      run_wrong  = "";
+      for (int i = 1; i < length; i++) begin
+        if (u_host.burst_adr[i] != REG_STATUS) continue;
+        edge_at = u_host.burst_accept_edge[i];
+        status  = u_host.burst_rdata[i];
+        checks++;
+        if (edge_at <= window_end && status[STATUS_SER_BUSY] !== 1'b1)
+          busy_wrong = {busy_wrong, $sformatf(" %0d", edge_at - accept)};
+        // One clock of slack at the end of the window (see the test plan).
+        if (edge_at > window_end + 1 && !ser_started && status[STATUS_SER_BUSY] !== 1'b0)
+          late_wrong = {late_wrong, $sformatf(" %0d", edge_at - accept)};
+        if (busy && !(started && edge_at > cmd_edge) &&
+            status[STATUS_RUN_BUSY] !== ((edge_at <= run_end_edge) ? 1'b1 : 1'b0))
+          run_wrong = {run_wrong, $sformatf(" %0d", edge_at - accept)};
+      end
+      if (busy_wrong != "")
+        fail_now($sformatf(
+                 "%s: STATUS.SER_BUSY 0 in the window (ends %0d after the SOFT_RESET accept) at%s",
+                 name,
+                 window_end - accept,
+                 busy_wrong
+                 ));
+      if (late_wrong != "")
+        fail_now($sformatf(
+                 "%s: STATUS.SER_BUSY 1 after the window (ends %0d after the SOFT_RESET accept) at%s",
+                 name,
+                 window_end - accept,
+                 late_wrong
+                 ));
+      if (run_wrong != "")
+        fail_now($sformatf(
+                 "%s: STATUS.RUN_BUSY wrong (run end %0d after the SOFT_RESET accept) at%s",
+                 name,
+                 run_end_edge - accept,
+                 run_wrong
+                 ));
+    end
+    if (cmd_kind != 0 && cmd_edge <= window_end) begin
+      checks++;
+      if (cmd_kind == 1 && ser_started)
+        fail_now($sformatf(
+                 "%s: SER_CMD accepted at edge %0d (%0d after SOFT_RESET) started a command",
+                 name,
+                 cmd_edge,
+                 cmd_edge - accept
+                 ));
+      if (cmd_kind == 2 && started)
+        fail_now($sformatf(
+                 "%s: START accepted at edge %0d (%0d after SOFT_RESET) started a run",
+                 name,
+                 cmd_edge,
+                 cmd_edge - accept
+                 ));
+      if (cmd_kind == 1) model_error[ERR_SER_REFUSED] = 1'b1;
+      else model_error[ERR_START_BUSY] = 1'b1;
+    end else if (cmd_kind != 0) begin
+      fail_now($sformatf(
+               "%s: command accepted at edge %0d, after the window (bench timing)", name, cmd_edge
+               ));
+    end
+    if (cmd_kind == 1) ser_cmd_known = 1'b0;
+    if (busy) begin
+      model_run_end = 1'b1;
+      model_aborted = 1'b1;
+      model_cause = CAUSE_SOFTWARE;
+      model_done = 1'b1;
+    end
+    // Clean up after a wrongly accepted command.
+    if (started) begin
+      end_run(1'b0, CAUSE_NONE);
+      model_error[ERR_START_BUSY] = 1'b0;
+    end
+    if (ser_started) begin
+      wait (ser_busy === 1'b0);
+      model_error[ERR_SER_REFUSED] = 1'b0;
+    end
+    if (ser_running) wait (ser_busy === 1'b0);
+    clocks(6);
+    if (started || ser_started) begin
+      logic [31:0] error;
+      rd(REG_ERROR, error);
+      model_error = error[ERR_W-1:0];
+    end
+    expect_rd(REG_ERROR, 32'(model_error), {name, ": ERROR"});
+    w1c(REG_ERROR, 32'hFF, 4'hF);
+    abort_end_delay = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -886,17 +1222,36 @@ module tb_regs #(
     clocks(2);
     if (abort_count != count_before + 1 || abort_edge != write_edge + 1)
       fail_now("ABORT: regs_run_abort_o not pulsed in the clock after the accept edge");
+    // SOFT_RESET while the run is busy: the abort pulse at once, the soft
+    // reset pulse (WRSTN) only once the run has ended; SER_BUSY reads 1 from
+    // the accept until the WRSTN pulse has ended.
     count_before = soft_count;
     value = abort_count;
     wr(REG_CTRL, 32'h1 << CTRL_SOFT_RESET);
     write_edge = u_host.burst_accept_edge[0];
     clocks(2);
-    if (soft_count != count_before + 1 || soft_edge != write_edge + 1)
-      fail_now("SOFT_RESET: regs_soft_reset_o not pulsed in the clock after the accept edge");
     if (abort_count != value + 1 || abort_edge != write_edge + 1)
-      fail_now("SOFT_RESET: regs_run_abort_o not pulsed with it");
+      fail_now("SOFT_RESET: regs_run_abort_o not pulsed in the clock after the accept edge");
+    if (soft_count != count_before)
+      fail_now("SOFT_RESET while a run is busy: regs_soft_reset_o pulsed before the run ended");
     check_all_regs("registers keep their values over SOFT_RESET");
+    if (soft_count != count_before)
+      fail_now("SOFT_RESET while a run is busy: regs_soft_reset_o pulsed before the run ended");
     end_run(1'b1, CAUSE_SOFTWARE);
+    clocks(2);
+    if (soft_count != count_before + 1)
+      fail_now($sformatf(
+               "SOFT_RESET: %0d soft reset pulses after the run end, expected 1",
+               soft_count - count_before
+               ));
+    else if (soft_edge <= run_end_edge || soft_edge > run_end_edge + 2)
+      fail_now($sformatf(
+               "SOFT_RESET: soft reset pulse at edge %0d, run end edge %0d (expected in one of the two clocks after it)",
+               soft_edge,
+               run_end_edge
+               ));
+    if (abort_count != value + 1) fail_now("SOFT_RESET: regs_run_abort_o pulsed again");
+    clocks(4);
     check_all_regs("after a software abort");
 
     // 11. SER_CMD: legal commands, command fields and refusals.
@@ -985,7 +1340,58 @@ module tb_regs #(
     check_all_regs("after WSC_SEL");
     check_cfg("after WSC_SEL");
 
-    // 13. Pin reset in operation returns every register to its reset value.
+    // 13. Diagnosis window at a run's end: ctl_stall_o is high in the clock
+    //     after the end edge, so a read pipelined right behind the end gets
+    //     the context the run left, never the pipeline's read.
+    begin
+      int cover_ctx0, cover_ctx1;
+      cover_ctx0 = 0;
+      cover_ctx1 = 0;
+      for (int trial = 0; trial < 12; trial++)
+      diag_end_trial(trial, trial % 6, cover_ctx0, cover_ctx1);
+      if (cover_ctx0 == 0 || cover_ctx1 == 0)
+        fail_now($sformatf(
+                 "diagnosis at the run end: DIAG_CTX0 %0d and DIAG_CTX1 %0d times right after the end edge",
+                 cover_ctx0,
+                 cover_ctx1
+                 ));
+      check_all_regs("after the diagnosis reads at the run end");
+    end
+
+    // 14. CTRL.SOFT_RESET: while a run is busy the abort pulse at once and the
+    //     soft reset pulse once the run has ended; while idle at once. SER_BUSY
+    //     reads 1 up to the end of the WRSTN pulse; SER_CMD and START in that
+    //     window are refused as busy.
+    begin
+      int delays[3];
+      delays[0] = TAM_LATENCY + 2;
+      delays[1] = 1;
+      delays[2] = 6;
+      for (int d = 0; d < 3; d++) begin
+        soft_reset_trial($sformatf("soft reset busy, drain %0d", delays[d]), 1'b1, delays[d], 0, 0,
+                         1'b0);
+        for (int kind = 1; kind <= 2; kind++) begin
+          soft_reset_trial($sformatf(
+                           "soft reset busy, drain %0d, command %0d before the end", delays[d], kind
+                           ), 1'b1, delays[d], kind, 1, 1'b0);
+          for (int pos = delays[d] + 2; pos <= delays[d] + 3; pos++)
+          soft_reset_trial($sformatf(
+                           "soft reset busy, drain %0d, command %0d at %0d", delays[d], kind, pos),
+                           1'b1, delays[d], kind, pos, 1'b0);
+        end
+      end
+      soft_reset_trial("soft reset idle", 1'b0, 0, 0, 0, 1'b0);
+      soft_reset_trial("soft reset in a serial command", 1'b0, 0, 0, 0, 1'b1);
+      for (int kind = 1; kind <= 2; kind++)
+      for (int pos = 1; pos <= 1 + WRSTN_CLOCKS; pos++)
+      soft_reset_trial($sformatf("soft reset idle, command %0d at %0d", kind, pos), 1'b0, 0, kind,
+                       pos, 1'b0);
+      clocks(4);
+      check_all_regs("after the soft reset trials");
+      check_irq("after the soft reset trials");
+    end
+
+    // 15. Pin reset in operation returns every register to its reset value.
     for (int i = 0; i < NUM_REGS; i++) begin
       if (rw_mask(
               reg_offsets[i]

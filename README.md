@@ -74,7 +74,7 @@ failing test, listed under Known issues). A line that does not parse is a
 failure.
 
 For each test and simulator the runner builds once per top, sources and
-parameters (Verilator with `--binary --timing --assert`, random initial state
+parameters (Verilator with `--binary --timing --assert`, implicit nets and elaboration `$fatal` as errors, random initial state
 `--x-initial unique --x-assign unique`; Icarus with `-g2012`; `-DSIM`, include
 folders `rtl` and `tb`), runs the `pre` command, then the simulation from the
 repository root with `+rundir=<run folder>` and `+seed=<n>` (Verilator adds
