@@ -20,10 +20,8 @@ module herd_tam_fetch
     input  logic            pat_err_i,
     input  logic            pat_stall_i,
     // run control; fetch needs only the record range and the timeout of the
-    // shared configuration, so the mode and tile mask fields are unused here
-    /* verilator lint_off UNUSEDSIGNAL */
+    // shared configuration
     input  run_cfg_t        regs_cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            regs_run_start_i,
     input  logic            seq_fetch_stop_i,
     input  logic            seq_fetch_pop_i,
@@ -73,9 +71,7 @@ module herd_tam_fetch
   logic [31:0] fifo_rd_data;
   logic fifo_rd_valid;
   // Full is implied by the room rule above; the bound checker observes it.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [CNT_W-1:0] fifo_count;
 
   // ---------------------------------------------------------------------------
@@ -229,5 +225,9 @@ module herd_tam_fetch
 
   assign fetch_seq_rec_o   = rec_t'(fifo_rd_data);
   assign fetch_seq_valid_o = fifo_rd_valid;
+
+  // The run mode and tile mask are the sequencer's and the checker's.
+  logic unused_fetch_inputs;
+  assign unused_fetch_inputs = ^{regs_cfg_i.outward, regs_cfg_i.tile_mask, fifo_full};
 
 endmodule

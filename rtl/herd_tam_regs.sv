@@ -15,9 +15,7 @@ module herd_tam_regs
     input  logic                          ctl_stb_i,
     input  logic                          ctl_we_i,
     // Bits 1:0 of the byte address are ignored: every register is a word.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [ CTL_ADR_W-1:0] ctl_adr_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [          31:0] ctl_dat_i,
     input  logic         [           3:0] ctl_sel_i,
     output logic         [          31:0] ctl_dat_o,
@@ -625,5 +623,9 @@ module herd_tam_regs
   assign regs_diag_index_o = diag_index_q;
 
   assign irq_o = (irq_done_q & irq_en_q[IRQ_DONE]) | ((|error_q) & irq_en_q[IRQ_ERROR]);
+
+  // Byte lanes within a word are selected by ctl_sel_i, not by the address.
+  logic unused_adr_bits;
+  assign unused_adr_bits = ^ctl_adr_i[1:0];
 
 endmodule

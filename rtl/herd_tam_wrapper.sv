@@ -33,10 +33,8 @@ module herd_tam_wrapper
 
   logic                  rst_sync_n;
   // Only the BYPASS, INTEST and EXTEST bits gate strobes here; NORMAL and
-  // ISOLATE act through wir_ctrl alone.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // ISOLATE act through wir_ctrl alone (the bound checker reads all five).
   wir_mode_t             wir_mode;
-  /* verilator lint_on UNUSEDSIGNAL */
   wrp_ctrl_t             wir_ctrl;
   logic                  wir_wso;
   logic                  wby_wso;
@@ -188,5 +186,8 @@ module herd_tam_wrapper
   // only on this tile's WPC shift (scan) and capture (one functional clock).
   assign wrp_core_clk_en_o = wir_ctrl.clk_free | (wir_ctrl.core_test & (wpc_i.shift | wpc_i.capture));
   assign wrp_core_scan_en_o = wir_ctrl.core_test & ~wpc_i.capture;
+
+  logic unused_mode_bits;
+  assign unused_mode_bits = ^{wir_mode.normal, wir_mode.isolate};
 
 endmodule

@@ -86,6 +86,47 @@ Logs are in `build/run/<simulator>/<test>/log.txt`. The runner prints every
 not counted; one that passes counts as a failure until it leaves the known
 issues.
 
+## Targets
+
+The requirements' targets and what `make test` measured on the latest run
+(both simulators agree; each test prints its `FIGURE:` lines):
+
+| target | requirement | measured by `make test` |
+|---|---|---|
+| no lost slot while read latency <= N_TILES - 2 | 0 stall cycles | 0 at latency 1, 14 and with random STALL inside the bound, N_TILES = 16 (`top_runtime`); 0 at latency 2, N_TILES = 4 (`top_corner_n4`); beyond the bound (latency 24 at 16 tiles, 12 at 4 tiles) the stalls are counted and the run time grows by exactly that count |
+| inward run time | N_TILES x PAT_COUNT x (L + 1) + C, C = N_TILES + TAM_LATENCY + 3 (specification, Timing) | equal to the clock at every latency within the bound, START accept to end, and RUN_CYCLES equal (`top_runtime`, `top_corner_n4`, `top_corner_w3`, `engine_seq`) |
+| seeded tile faults reported on the right tile, pattern, beat and mask | >= 95 % of 200 | 100.0 % (200 of 200) at N_TILES = 16, TAM_W = 8 (`top_campaign`) and at N_TILES = 4, TAM_W = 3 (`top_campaign_w3`) |
+
 ## Known issues
 
-(to be completed)
+Every test registered in `tests/*.tests` passes on both simulators; none is
+marked `xfail`. What is not built, not run or not covered:
+
+- Outward test through the TAM (EXTEST runs, L shift + update + capture
+  beats) is built and checked at engine level (`engine_seq`: beat kinds, WPI,
+  run time), but no top-level test runs an outward pattern set through real
+  wrappers, and no test yet shows a stuck or swapped cascade wire located to
+  the right tile pair; the harness can inject both faults.
+- The external WSC source (`WSC_SEL`, `ext_wsc_i`) is checked only in the
+  serial controller's unit test, not at top level. A serial scan of the WBR
+  in EXTEST is checked in the wrapper's unit test, not through the engine.
+- A boundary cell's output mux has two select flops (safe value, then cell
+  or update stage). An instruction change that flips both at one edge
+  (EXTEST to INTEST or ISOLATE and back) can pass the third input for the
+  skew between the two flops; found by design review, not changed.
+- The wrapper gives simultaneous WPC strobes, and WPC with WSC strobes on the
+  WBR in EXTEST, a fixed priority (capture, shift, update; a serial shift
+  takes the serial path) that the specification does not state; the engine
+  never drives them and no test checks them.
+- Fail-count saturation is checked in the checker's unit test only
+  (`engine_checker_n4_sat`); the top-level tests never reach it.
+- `make coverage`, `make formal`, `make mutants` and `make pnr` are not
+  built yet and fail when called. No layout or static timing has been run:
+  the 50 MHz target on sky130hd is not yet measured.
+- A one-off probe applied 24 one-line faults to copies of the RTL and ran
+  the Verilator suite: 18 were caught; 3 survivors were argued equivalent (an
+  unread reset value, a redundant fetch flag, a compare gated again
+  downstream). The other 3 (ERR in the clock the fetch timeout expires,
+  FAIL_ADDR's reset value, an over-tight parameter check that Verilator
+  builds reported only as a warning) led to new checks; see the test plan.
+
