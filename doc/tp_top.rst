@@ -123,6 +123,17 @@ function and fault semantics, and from the specification:
 - Expected context of every active tile: fail, first failing pattern, beat
   and mask, saturating fail count, failing-bit union; inactive tiles read
   zero. Run time ``N_TILES * PAT_COUNT * (L + 1) + N_TILES + TAM_LATENCY + 3``.
+- Outward protocol (EXTEST, the wrappers' WBR segments without the core
+  chains): per pattern L shift beats, one update beat (output update stages
+  take their shift stages), one capture beat (input cells take the tile
+  inputs, output cells hold), with L = ceil((n_in + n_out) / ``TAM_W``), the
+  longest segment (2 at ``TAM_W`` 8, 5 at ``TAM_W`` 3). The whole ring is
+  modelled: tile t's inputs at the capture are the cascade wires from tile
+  t-1 (tile N-1 for tile 0), after every tile's update, through the injected
+  wire faults, and the primary inputs the testbench holds; the excluded bit
+  has no cell. Expected values from the fault-free ring, masks as inward
+  (pattern 0, beats ``b >= len_s``). Run time ``N_TILES * PAT_COUNT * (L +
+  2) + N_TILES + TAM_LATENCY + 3``.
 - ``model/herd_tam_gen.py --case <case> --out <rundir>`` writes the files of
   one test.
 
@@ -200,12 +211,57 @@ Tests
        (return)
      - the ``top_wir``, ``top_inward`` and ``top_runtime`` sequences at
        ``TAM_W`` 3 with a chain length that is not a multiple of it
+   * - ``top_outward``
+     - defaults (16 tiles, ``TAM_W`` 8), L = 2, 6 patterns
+     - EXTEST broadcast over the serial chain, readback and port check; two
+       fault-free outward runs (RUN_MODE.OUTWARD, SHIFT_BEATS = L): every
+       tile passes, exact run time, STATUS, ERROR, maps, shift, update and
+       capture strobes per tile, every tile's outputs equal to its update
+       stages after the run, every context; then 18 runs with one cascade
+       wire fault each (stuck-at-0, stuck-at-1, swapped in turn; pairs 0->1
+       and 15->0 among them): the same checks against the model, and the
+       reported failure mapped back to a tile pair and wires; FIGURE
+       ``cascade_faults_located``, target all
+   * - ``top_outward_w3``
+     - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
+       (forward), L = 5, 6 patterns
+     - the ``top_outward`` sequence with 12 wire faults; the cascade inputs
+       unload on two different shift beats, so a swap can first show on
+       one of its two wires
 
 Random STALL and the latency bound. The specification's bound counts the
 read latency plus the STALL clocks before record 0 is accepted. The
 testbench measures record 0's wait (its ACK edge minus E0 + 2) and prints it
 as a FIGURE; inside the bound the run must be exact with no stall, beyond it
 the run time must be the formula plus STALL_CYCLES.
+
+The outward test
+----------------
+
+Every tile takes the same stimulus, so the expected record of a beat is
+the same for every tile, and the testbench holds the primary inputs of
+every tile at the script's value for the run (``pi_fixed``); the excluded
+bits keep toggling. The pattern set is redrawn until every cascade wire
+drives both values and every neighbour pair differs in some tested capture
+(patterns 0 to P-2), so every single stuck or swapped wire is detected.
+
+A wire fault on pair k (tile k -> k+1) can only change what tile k+1's
+input cells capture. The testbench maps a report back to a wire from the
+engine's registers alone: exactly one tile t in FAIL_MAP names pair
+(t - 1) mod N -> t; its DIAG_CTX0 first failing beat b and DIAG_CTX1 first
+failing mask name, lane by lane, the cell at position ``len_s - 1 - b`` of
+segment s, which the model gives it as a wire map (beat, lane -> cascade
+input bit). The fault is located when the pair is the injected one, every
+failing lane of the first failing record is a cascade input cell and those
+wires are among the injected ones (one wire for a stuck fault, one or both
+for a swap). Independently every map and every context must equal the
+model's. FIGURE ``cascade_faults_located = <n> of <m> (target all)``.
+
+Negative controls (generated scripts altered by hand, not in the suite):
+the fault injected on the next pair, not injected, on another wire, the
+model's pair for the locate step moved by one, RUN_MODE left at 0, the
+primary inputs driven to another value than the model's, an expected tile
+output altered: each makes the test fail.
 
 The fault campaign
 ------------------
@@ -246,19 +302,30 @@ Targets
    * - 95 % of 200 seeded faults on the right tile, pattern, beat and mask
      - ``top_campaign``
      - ``fault_campaign_located_pct``
+   * - outward run time ``N_TILES * PAT_COUNT * (L + 2) + C``
+     - ``top_outward``, ``top_outward_w3``
+     - ``run_time_*``
+   * - a stuck or swapped cascade wire located to the right tile pair
+     - ``top_outward``, ``top_outward_w3``
+     - ``cascade_faults_located``
 
 All are measured by ``make test``.
 
-Not covered here: outward runs, cascade wire faults (the ring can inject
-them, no test uses it yet), the external WSC select, isolation under
-EXTEST capture.
+Not covered here: outward runs with inactive tiles (a tile without strobes
+keeps driving its old update stages into the next tile's capture), more
+than one wire fault at a time, faults on the non-cascade outputs, a serial
+scan of the WBR in EXTEST through the engine, the external WSC select,
+isolation under EXTEST capture.
 
 What was run
 ------------
 
-``python3 tests/run.py -k top_ -j 2``: all seven tests pass on Verilator
-5.052 (with the bound checkers) and Icarus Verilog 13, 14 runs in about one
+``python3 tests/run.py -k top_ -j 2``: all nine tests pass on Verilator
+5.052 (with the bound checkers) and Icarus Verilog 13, 18 runs in about one
 and a half minutes including three Verilator builds. Figures:
+``cascade_faults_located`` = 18 of 18 (``top_outward``) and 12 of 12
+(``top_outward_w3``), outward ``run_time_*`` = 403 and 176, equal to the
+formula;
 ``fault_campaign_located_pct`` = 100.0 in both campaigns (200 of 200 each);
 every ``run_time_*`` equal to its formula with ``stall_cycles_*`` = 0 inside
 the bound; beyond the bound 10 stall cycles and run time = formula + 10.

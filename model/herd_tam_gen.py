@@ -26,6 +26,8 @@ C_END, C_CONFIG, C_TAMSPLIT, C_CHAIN, C_WR, C_RD, C_RDERR, C_WAIT = range(8)
 (C_DIAGCHK, C_FIGURE, C_STROBECHK, C_CASC, C_PRINT, C_SERMARK,
  C_NOSER, C_WRSTNMARK) = range(24, 32)
 C_WRSTNCHK, C_AFTEREND = range(32, 34)
+(C_PISET, C_STROBEOUT, C_WIREMAP, C_CASCLOC, C_CASCFIG,
+ C_OUTCHK) = range(34, 40)
 
 EV_PSHIFT, EV_SSHIFT = 0, 1
 RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND = 0, 1, 2, 3
@@ -165,12 +167,12 @@ class Bench:
 
     # ---------------------------------------------------------------- runs
     def program(self, base_word, pat_count, mask, shift_beats=None,
-                timeout=0):
+                timeout=0, outward=False):
         self.sc.wr("PAT_BASE", base_word * 4)
         self.sc.wr("PAT_COUNT", pat_count)
         self.sc.wr("SHIFT_BEATS", self.shift_beats if shift_beats is None
                    else shift_beats)
-        self.sc.wr("RUN_MODE", 0)
+        self.sc.wr("RUN_MODE", 1 if outward else 0)
         self.sc.wr("TILE_MASK0", mask & 0xFFFFFFFF)
         self.sc.wr("TILE_MASK1", mask >> 32)
         self.sc.wr("FETCH_TIMEOUT", timeout)
@@ -275,6 +277,90 @@ class Bench:
         self.check_contexts(contexts,
                             campaign_tiles=faults.keys() if campaign else ())
         return contexts
+
+    def outward_patterns(self, pat_count, pi_value):
+        """An outward pattern set in memory that detects every single stuck
+        or swapped cascade wire."""
+        _, shift_beats = model.wbr_length(self.params)
+        for _ in range(100):
+            pats = model.OutwardPatternSet(self.params, shift_beats, pat_count,
+                                           self.rng, pi_value)
+            if pats.covers_every_wire_fault():
+                break
+        else:
+            sys.exit("no outward pattern set covers every cascade wire")
+        base = self.alloc(len(pats.words()))
+        for index, word in enumerate(pats.words()):
+            self.mem[base + index] = word
+        return pats, base
+
+    def outward_run(self, pat_count, mask, wire_faults=None, label="outward",
+                    figure=False, locate=None, pi_value=None):
+        """A complete outward run over the cascade ring, checked against the
+        model; wire_faults is {pair: {wire: kind}}.  With locate = (pair,
+        wires), the testbench maps the reported first failure back to a tile
+        pair and wires and counts the fault located when they match."""
+        params = self.params
+        sc = self.sc
+        wire_faults = wire_faults or {}
+        if pi_value is None:
+            pi_value = self.rng.getrandbits(params.n_in - params.casc_w)
+        pats, base = self.outward_patterns(pat_count, pi_value)
+        shift_beats = pats.shift_beats
+        sc.add(C_PRINT, len(sc.cmds), note=label)
+        self.program(base, pat_count, mask, shift_beats=shift_beats,
+                     outward=True)
+        self.inject({})
+        sc.add(C_PISET, pi_value, 1,
+               note=f"primary inputs of every tile 0x{pi_value:x}, held")
+        for pair, wires in sorted(wire_faults.items()):
+            for wire, kind in sorted(wires.items()):
+                sc.add(C_CASC, pair, wire, kind,
+                       note=f"pair {pair}->{(pair + 1) % params.n_tiles} wire "
+                            f"{wire} {model.WIRE_FAULT_NAMES[kind]}")
+        self.start(note=f"START ({label})")
+        expected = params.run_time(pat_count, shift_beats, outward=True)
+        sc.add(C_WAITIRQ, 4 * expected + 4000, note="wait for DONE")
+        sc.add(C_RUNTIME, expected, RT_EXACT | (16 if figure else 0),
+               self.lat[1], self.lat[2], note=f"outward run time {expected}")
+        contexts = pats.contexts(wire_faults, mask)
+        fail = 0
+        for tile, ctx in contexts.items():
+            if ctx.fail:
+                fail |= 1 << tile
+            self.expected_txt.append(
+                f"{label} tile {tile}: ctx0={ctx.ctx0():08x} "
+                f"ctx1={ctx.ctx1():08x}")
+        for pair, wires in sorted(wire_faults.items()):
+            receiver = (pair + 1) % params.n_tiles
+            for wire, kind in sorted(wires.items()):
+                self.faults_txt.append(
+                    f"{label} pair {pair}->{receiver} wire {wire} "
+                    f"{model.WIRE_FAULT_NAMES[kind]} detected="
+                    f"{contexts.get(receiver, model.Context()).fail}")
+        status = model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
+        sc.rd("STATUS", status, 0xFF, note="STATUS after the outward run")
+        self.status = status
+        sc.rd("ERROR", 0, model.ERR_ALL)
+        sc.rd("IRQ_STATUS", 1, 1)
+        self.check_maps(fail, 0, mask, mask)
+        sc.add(C_STROBEOUT, pat_count, shift_beats, mask & 0xFFFFFFFF,
+               mask >> 32, note="outward strobes per tile")
+        # After the last update beat every active tile drives the last
+        # pattern's load on its outputs (the ring's fault is after them).
+        drive = sum(bit << k for k, bit in enumerate(pats.drives[-1]))
+        for tile in range(params.n_tiles):
+            if (mask >> tile) & 1:
+                sc.add(C_OUTCHK, tile, drive, (1 << params.n_out) - 1,
+                       note=f"tile {tile} outputs from its update stages")
+        self.check_contexts(contexts)
+        if locate is not None:
+            pair, wires = locate
+            sc.add(C_CASCLOC, pair, wires, note=f"locate the fault of pair {pair}")
+        for pair, wires in sorted(wire_faults.items()):
+            for wire in sorted(wires):
+                sc.add(C_CASC, pair, wire, model.W_NONE, note="clear the wire")
+        return pats, contexts
 
     def aborted_run(self, pat_count, mask, cause, error, arm, fail_addr=None,
                     label="aborted run", timeout=0):
@@ -728,8 +814,57 @@ def test_corner(bench):
                   label="run after the soft resets")
 
 
+def test_outward(bench):
+    params = bench.params
+    sc = bench.sc
+    pat_count = bench.case.get("pat_count", 6)
+    n_faults = bench.case.get("wire_faults", 12)
+    all_tiles = bench.all_tiles
+    # EXTEST in every wrapper over the serial chain, read back, port check.
+    bench.broadcast(model.OP_EXTEST)
+    bench.readback()
+    bench.mode_check(20)
+    # The testbench's wire map: which cascade wire each lane and beat
+    # unloads (the rest are other cells or masked).
+    geometry = model.OutwardPatternSet(params, model.wbr_length(params)[1], 2,
+                                       random.Random(0), 0)
+    for beat in range(geometry.shift_beats):
+        for seg in range(params.tam_w):
+            wire = geometry.wire_at(seg, beat)
+            if wire is not None:
+                sc.add(C_WIREMAP, beat, seg, wire + 1,
+                       note=f"beat {beat} lane {seg} unloads cascade wire {wire}")
+    # Fault-free: every tile passes, run time exact.
+    bench.outward_run(pat_count, all_tiles, label="outward run, fault-free",
+                      figure=True)
+    bench.outward_run(pat_count, all_tiles, label="outward run, fault-free, "
+                      "other primary inputs")
+    # One wire fault a run: stuck-at-0, stuck-at-1, swapped in turn, on
+    # different pairs (the first and the wrap-around pair among them) and
+    # wires.
+    kinds = [model.W_SA0, model.W_SA1, model.W_SWAP]
+    pairs = [0, params.n_tiles - 1] + [bench.rng.randrange(params.n_tiles)
+                                       for _ in range(n_faults)]
+    for index in range(n_faults):
+        kind = kinds[index % 3]
+        pair = pairs[index]
+        top = params.casc_w - 1 if kind == model.W_SWAP else params.casc_w
+        wire = (index // 3 + bench.rng.randrange(top)) % top
+        wires = (3 << wire) if kind == model.W_SWAP else (1 << wire)
+        bench.outward_run(pat_count, all_tiles, wire_faults={pair: {wire: kind}},
+                          locate=(pair, wires),
+                          label=f"outward run, pair {pair} wire {wire} "
+                                f"{model.WIRE_FAULT_NAMES[kind]}")
+    sc.add(C_CASCFIG, note="cascade fault figure")
+    sc.add(C_PISET, 0, 0, note="primary inputs random again")
+    bench.broadcast(model.OP_NORMAL)
+    bench.readback()
+    bench.mode_check(20)
+
+
 TESTS = {"wir": test_wir, "inward": test_inward, "campaign": test_campaign,
-         "runtime": test_runtime, "corner": test_corner}
+         "runtime": test_runtime, "corner": test_corner,
+         "outward": test_outward}
 
 
 def read_case(path):

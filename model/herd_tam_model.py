@@ -369,3 +369,223 @@ def chunks(bits, size=32):
             word |= bit << i
         out.append((word, len(part)))
     return out
+
+
+# ---------------------------------------------------------------------------
+# Outward (EXTEST) interconnect test of the cascade ring
+# ---------------------------------------------------------------------------
+
+# Cascade wire faults of the testbench's ring, coded as its cascade command
+# takes them: wire i of pair k (tile k -> tile k+1) stuck at 0 or 1, or
+# swapped with wire i+1.
+W_NONE, W_SA0, W_SA1, W_SWAP = 0, 1, 2, 3
+WIRE_FAULT_NAMES = {W_SA0: "stuck-at-0", W_SA1: "stuck-at-1", W_SWAP: "swapped"}
+
+# Safe value of the tile outputs in the testbench (low OUT_W bits).
+OUT_SAFE_WORD = 0x3C3CC3C3
+
+
+def wbr_length(params):
+    """Serial WBR length n_in + n_out and the outward SHIFT_BEATS, the
+    longest segment: ceil((n_in + n_out) / TAM_W) (spec: WBR)."""
+    cells = params.n_in + params.n_out
+    return cells, ceil_div(cells, params.tam_w)
+
+
+class WbrTile:
+    """A wrapper in EXTEST: its WBR segments without the core chains.
+
+    Segment s head to tail: input cells j with j mod TAM_W = s, then output
+    cells k with (n_in + k) mod TAM_W = s.  Input cell j sits on the j-th
+    non-excluded input bit (the excluded bit is the top one and has no cell),
+    output cell k on output bit k.  A shift samples every tail and moves the
+    beat's stimulus in at the heads; update loads the output update stages
+    from their shift stages; capture loads the input cells' shift stages from
+    the tile inputs and holds the output cells (spec: Cell actions)."""
+
+    def __init__(self, params):
+        self.params = params
+        seg_in, seg_out = wbr_cells_per_segment(params)
+        self.segs = [[("i", j) for j in seg_in[seg]]
+                     + [("o", k) for k in seg_out[seg]]
+                     for seg in range(params.tam_w)]
+        self.seg_len = [len(cells) for cells in self.segs]
+        self.win = [0] * params.n_in
+        self.wout = [0] * params.n_out
+        # Update stages leave reset at the ports' safe values.
+        self.upd = [(OUT_SAFE_WORD >> k) & 1 for k in range(params.n_out)]
+
+    def _read(self, cell):
+        kind, index = cell
+        return self.win[index] if kind == "i" else self.wout[index]
+
+    def _write(self, cell, value):
+        kind, index = cell
+        if kind == "i":
+            self.win[index] = value
+        else:
+            self.wout[index] = value
+
+    def shift(self, stimulus):
+        response = 0
+        for seg, cells in enumerate(self.segs):
+            values = [self._read(cell) for cell in cells]
+            response |= values[-1] << seg
+            new = [(stimulus >> seg) & 1] + values[:-1]
+            for cell, value in zip(cells, new):
+                self._write(cell, value)
+        return response
+
+    def update(self):
+        self.upd = list(self.wout)
+
+    def capture(self, tile_inputs):
+        self.win = list(tile_inputs[:self.params.n_in])
+
+    def cell_at(self, seg, beat):
+        """Cell whose captured content leaves on lane `seg` in shift beat
+        `beat` (position len_s - 1 - beat), or None when masked."""
+        if beat >= self.seg_len[seg]:
+            return None
+        return self.segs[seg][self.seg_len[seg] - 1 - beat]
+
+
+def cascade_wires(params, out_bits, pair_faults):
+    """Values on the cascade wires of one tile pair: the driving tile's
+    cascade outputs (output bits CASC_W-1..0) through the pair's faults
+    (a dict wire -> kind); swaps first, then stuck wires, as the ring does."""
+    casc_w = params.casc_w
+    wires = list(out_bits[:casc_w])
+    for wire in range(casc_w - 1):
+        if pair_faults.get(wire) == W_SWAP:
+            wires[wire] = out_bits[wire + 1]
+            wires[wire + 1] = out_bits[wire]
+    for wire, kind in pair_faults.items():
+        if kind == W_SA0:
+            wires[wire] = 0
+        elif kind == W_SA1:
+            wires[wire] = 1
+    return wires
+
+
+def outward_ring(params, stim, shift_beats, pi_values, wire_faults):
+    """Every tile of the ring through an outward run.
+
+    Per pattern: L shift beats (every tile samples its tails, then shifts the
+    broadcast stimulus in), one update beat, one capture beat; tile t's
+    inputs at the capture are the cascade wires from tile t-1 (tile N-1 for
+    tile 0) after every tile's update, and the primary inputs the testbench
+    drives on bits CASC_W..n_in-1.  Returns the responses [tile][pattern]
+    [beat] and the update-stage values [pattern] of tile 0."""
+    n_tiles = params.n_tiles
+    tiles = [WbrTile(params) for _ in range(n_tiles)]
+    resp = [[] for _ in range(n_tiles)]
+    drives = []
+    for row in stim:
+        rows = [[] for _ in range(n_tiles)]
+        for beat in range(shift_beats):
+            for tile in range(n_tiles):
+                rows[tile].append(tiles[tile].shift(row[beat]))
+        for tile in tiles:
+            tile.update()
+        drives.append(list(tiles[0].upd))
+        for tile in range(n_tiles):
+            prev = (tile - 1) % n_tiles
+            wires = cascade_wires(params, tiles[prev].upd,
+                                  wire_faults.get(prev, {}))
+            pis = [(pi_values[tile] >> i) & 1
+                   for i in range(params.n_in - params.casc_w)]
+            tiles[tile].capture(wires + pis)
+        for tile in range(n_tiles):
+            resp[tile].append(rows[tile])
+    return resp, drives
+
+
+class OutwardPatternSet:
+    """Records of one outward run, every tile driven with the same primary
+    inputs `pi_value`; expected values from the fault-free ring."""
+
+    def __init__(self, params, shift_beats, pat_count, rng, pi_value,
+                 junk=True):
+        self.params = params
+        self.shift_beats = shift_beats
+        self.pat_count = pat_count
+        self.pi_value = pi_value
+        lanes = params.lanes
+        self.geometry = WbrTile(params)
+        self.seg_len = self.geometry.seg_len
+        if max(self.seg_len) > shift_beats:
+            raise ValueError("segment longer than SHIFT_BEATS")
+        self.stim = [[rng.getrandbits(8) & lanes for _ in range(shift_beats)]
+                     for _ in range(pat_count)]
+        resp, self.drives = outward_ring(params, self.stim, shift_beats,
+                                         [pi_value] * params.n_tiles, {})
+        for tile in range(1, params.n_tiles):
+            if resp[tile] != resp[0]:
+                raise ValueError("fault-free tiles disagree")
+        self.expected, self.mask, self.records = [], [], []
+        high = (~lanes) & 0xFF
+        for pat in range(pat_count):
+            exp_row, mask_row, rec_row = [], [], []
+            for beat in range(shift_beats):
+                mask = 0
+                if pat > 0:
+                    for seg in range(params.tam_w):
+                        if beat < self.seg_len[seg]:
+                            mask |= 1 << seg
+                exp = resp[0][pat][beat] if pat > 0 else rng.getrandbits(8) & lanes
+                exp_row.append(exp)
+                mask_row.append(mask)
+                rec_stim = self.stim[pat][beat] | (rng.getrandbits(8) & high if junk else 0)
+                rec_exp = exp | (rng.getrandbits(8) & high if junk else 0)
+                rec_mask = mask | (rng.getrandbits(8) & high if junk else 0)
+                reserved = rng.getrandbits(8) if junk else 0
+                rec_row.append(rec_stim | (rec_exp << 8) | (rec_mask << 16)
+                               | (reserved << 24))
+            self.expected.append(exp_row)
+            self.mask.append(mask_row)
+            self.records.append(rec_row)
+
+    def words(self):
+        return [word for row in self.records for word in row]
+
+    def covers_every_wire_fault(self):
+        """Every cascade wire drives both values, and every neighbour pair
+        differs, in some capture that a later pattern unloads (patterns
+        0..P-2): then every single stuck or swapped wire is detected."""
+        tested = self.drives[:self.pat_count - 1]
+        casc_w = self.params.casc_w
+        for wire in range(casc_w):
+            if len({row[wire] for row in tested}) < 2:
+                return False
+        for wire in range(casc_w - 1):
+            if all(row[wire] == row[wire + 1] for row in tested):
+                return False
+        return True
+
+    def contexts(self, wire_faults, mask):
+        """Expected context of every active tile with the given wire faults
+        ({pair: {wire: kind}}), all tiles at the same primary inputs."""
+        params = self.params
+        resp, _ = outward_ring(params, self.stim, self.shift_beats,
+                               [self.pi_value] * params.n_tiles, wire_faults)
+        contexts = {}
+        for tile in range(params.n_tiles):
+            if not (mask >> tile) & 1:
+                continue
+            ctx = Context()
+            for pat in range(self.pat_count):
+                for beat in range(self.shift_beats):
+                    fail = ((resp[tile][pat][beat] ^ self.expected[pat][beat])
+                            & self.mask[pat][beat] & params.lanes)
+                    ctx.merge(pat, beat, fail)
+            contexts[tile] = ctx
+        return contexts
+
+    def wire_at(self, seg, beat):
+        """Cascade wire whose capture leaves on lane `seg` in shift beat
+        `beat`, or None (another cell, or masked)."""
+        cell = self.geometry.cell_at(seg, beat)
+        if cell is None or cell[0] != "i" or cell[1] >= self.params.casc_w:
+            return None
+        return cell[1]

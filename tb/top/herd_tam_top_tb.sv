@@ -61,7 +61,13 @@ module herd_tam_top_tb
     C_NOSER     = 30,
     C_WRSTNMARK = 31,
     C_WRSTNCHK  = 32,
-    C_AFTEREND  = 33
+    C_AFTEREND  = 33,
+    C_PISET     = 34,
+    C_STROBEOUT = 35,
+    C_WIREMAP   = 36,
+    C_CASCLOC   = 37,
+    C_CASCFIG   = 38,
+    C_OUTCHK    = 39
   } cmd_e;
 
   typedef enum int {
@@ -341,6 +347,9 @@ module herd_tam_top_tb
   // They change every clock during a mode check and at every START accept
   // (the ripple through the cascade ring is costly in an event simulator).
   bit chip_in_toggle = 1'b0;
+  // Primary inputs held at the script's value (outward runs): the model
+  // needs the values the input cells capture.
+  bit pi_fixed = 1'b0;
   int start_count = 0;
   int start_count_seen = 0;
 
@@ -349,7 +358,7 @@ module herd_tam_top_tb
       start_count_seen = start_count;
       for (int tile = 0; tile < N_TILES; tile++) begin
         excl_in[tile] <= 1'($urandom);
-        pi_val[tile]  <= PiW'($urandom);
+        if (!pi_fixed) pi_val[tile] <= PiW'($urandom);
       end
     end
   end
@@ -578,6 +587,12 @@ module herd_tam_top_tb
   bit run_false_report;
   int campaign_total = 0;
   int campaign_hits = 0;
+  // Outward runs: the cascade wire (plus one, 0 = none) each lane and shift
+  // beat unloads, index beat * 8 + lane, and the located wire faults.
+  localparam int WireMapBeats = 64;
+  int wire_map[WireMapBeats*8];
+  int casc_total = 0;
+  int casc_hits = 0;
   bit trace = 1'b0;
 
   task automatic run_script();
@@ -796,6 +811,104 @@ module herd_tam_top_tb
           casc_swap[value] = (arg[2] == 3);
         end
         C_PRINT: $display("INFO: cmd %0d at clock %0d", arg[0], edge_count);
+        C_PISET: begin
+          for (int tile = 0; tile < N_TILES; tile++) pi_val[tile] = PiW'(arg[0]);
+          pi_fixed = arg[1][0];
+        end
+        C_STROBEOUT: begin
+          logic [63:0] mask;
+          mask = {arg[3], arg[2]};
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            int want_shift;
+            int want_other;
+            want_shift = mask[tile] ? int'(arg[0] * arg[1]) : 0;
+            want_other = mask[tile] ? int'(arg[0]) : 0;
+            if (strobe_shift[tile] != want_shift || strobe_capture[tile] != want_other ||
+                strobe_update[tile] != want_other)
+              error($sformatf(
+                    "tile %0d strobes shift %0d capture %0d update %0d, expected %0d %0d %0d",
+                    tile,
+                    strobe_shift[tile],
+                    strobe_capture[tile],
+                    strobe_update[tile],
+                    want_shift,
+                    want_other,
+                    want_other
+                    ));
+          end
+        end
+        C_WIREMAP: begin
+          if (arg[0] < WireMapBeats && arg[1] < 8) wire_map[8*arg[0]+arg[1]] = int'(arg[2]);
+          else error("wire map entry out of range");
+        end
+        C_OUTCHK: begin
+          logic [OUT_W-1:0] outs;
+          outs = chip_out_bits[int'(arg[0])*OUT_W+:OUT_W];
+          if ((outs & arg[2][OUT_W-1:0]) !== (arg[1][OUT_W-1:0] & arg[2][OUT_W-1:0]))
+            error($sformatf(
+                  "tile %0d outputs 0x%02h, model 0x%02h under mask 0x%02h",
+                  arg[0],
+                  outs,
+                  arg[1][OUT_W-1:0],
+                  arg[2][OUT_W-1:0]
+                  ));
+        end
+        // Map the engine's report back to a wire: the one failing tile t in
+        // FAIL_MAP receives pair (t - 1) mod N; its first failing beat and
+        // mask name the input cells, hence the wires. Located when the pair
+        // is arg0 and the wires are some of those in arg1 (a swap of two
+        // wires can show one of them first).
+        C_CASCLOC: begin
+          int failing;
+          int tile_hit;
+          int pair;
+          int beat;
+          logic [31:0] wires;
+          bit stray;
+          bit located;
+          failing = 0;
+          tile_hit = -1;
+          data = '0;
+          data1 = '0;
+          wires = '0;
+          stray = 1'b0;
+          located = 1'b0;
+          pair = -1;
+          beat = -1;
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            if (fail_map_dut[tile]) begin
+              failing++;
+              tile_hit = tile;
+            end
+          end
+          if (failing == 1) begin
+            host_wr(REG_DIAG_INDEX, 32'(tile_hit));
+            host_rd(REG_DIAG_CTX0, data);
+            host_rd(REG_DIAG_CTX1, data1);
+            beat = int'(data[27:16]);
+            pair = (tile_hit + N_TILES - 1) % N_TILES;
+            for (int lane = 0; lane < TAM_W; lane++) begin
+              if (data1[lane]) begin
+                if (beat >= WireMapBeats || wire_map[8*beat+lane] == 0) stray = 1'b1;
+                else wires[wire_map[8*beat+lane]-1] = 1'b1;
+              end
+            end
+            located = data[31] && !stray && pair == int'(arg[0]) && wires != 0 &&
+                (wires & ~arg[1]) == 0;
+          end
+          casc_total++;
+          if (located) casc_hits++;
+          $display(
+              "INFO: cascade fault on pair %0d->%0d wires 0x%0h: %0d failing tile(s), tile %0d first fail pattern %0d beat %0d mask 0x%02h -> pair %0d->%0d wires 0x%0h: %s",
+              arg[0], (arg[0] + 1) % N_TILES, arg[1], failing, tile_hit, data[15:0], beat,
+              data1[7:0], pair, (pair + 1) % N_TILES, wires, located ? "located" : "NOT located");
+        end
+        C_CASCFIG: begin
+          $display("FIGURE: cascade_faults_located = %0d of %0d (target all)", casc_hits,
+                   casc_total);
+          if (casc_total == 0 || casc_hits != casc_total)
+            error($sformatf("%0d of %0d cascade faults located", casc_hits, casc_total));
+        end
         C_SERMARK: serial_action_mark = serial_action_count;
         C_NOSER: begin
           if (serial_action_count != serial_action_mark)
@@ -888,6 +1001,7 @@ module herd_tam_top_tb
       $fatal(1, "no rundir");
     end
     for (int i = 0; i < 5 * ScriptCmds; i++) script[i] = 'x;
+    for (int i = 0; i < WireMapBeats * 8; i++) wire_map[i] = 0;
     $readmemh({rundir, "/script.hex"}, script);
     u_mem.base = 32'h0;
     u_mem.load({rundir, "/mem.hex"});

@@ -96,17 +96,17 @@ The requirements' targets and what `make test` measured on the latest run
 | no lost slot while read latency <= N_TILES - 2 | 0 stall cycles | 0 at latency 1, 14 and with random STALL inside the bound, N_TILES = 16 (`top_runtime`); 0 at latency 2, N_TILES = 4 (`top_corner_n4`); beyond the bound (latency 24 at 16 tiles, 12 at 4 tiles) the stalls are counted and the run time grows by exactly that count |
 | inward run time | N_TILES x PAT_COUNT x (L + 1) + C, C = N_TILES + TAM_LATENCY + 3 (specification, Timing) | equal to the clock at every latency within the bound, START accept to end, and RUN_CYCLES equal (`top_runtime`, `top_corner_n4`, `top_corner_w3`, `engine_seq`) |
 | seeded tile faults reported on the right tile, pattern, beat and mask | >= 95 % of 200 | 100.0 % (200 of 200) at N_TILES = 16, TAM_W = 8 (`top_campaign`) and at N_TILES = 4, TAM_W = 3 (`top_campaign_w3`) |
+| stuck or swapped cascade wire located to the right tile pair | every one | 18 of 18 at N_TILES = 16, TAM_W = 8 (`top_outward`); 12 of 12 at N_TILES = 4, TAM_W = 3 (`top_outward_w3`) |
 
 ## Known issues
 
 Every test registered in `tests/*.tests` passes on both simulators; none is
 marked `xfail`. What is not built, not run or not covered:
 
-- Outward test through the TAM (EXTEST runs, L shift + update + capture
-  beats) is built and checked at engine level (`engine_seq`: beat kinds, WPI,
-  run time), but no top-level test runs an outward pattern set through real
-  wrappers, and no test yet shows a stuck or swapped cascade wire located to
-  the right tile pair; the harness can inject both faults.
+- The outward test (`top_outward`, `top_outward_w3`) injects one cascade
+  wire fault at a time, on cascade wires only, with every tile active; more
+  than one wire fault at a time, inactive tiles in an outward run and faults
+  on the other tile outputs are not tested.
 - The external WSC source (`WSC_SEL`, `ext_wsc_i`) is checked only in the
   serial controller's unit test, not at top level. A serial scan of the WBR
   in EXTEST is checked in the wrapper's unit test, not through the engine.
