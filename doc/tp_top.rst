@@ -43,13 +43,22 @@ Harness
   expected value and mask, waits, slave configuration, fault injection, pin
   reset, port-level mode checks, run-time measurement, strobe counts,
   context checks, the WRSTN pulse against the run's end edge and the accept
-  edge of the last write against the end edge and the WRSTN pulse. The expected values and the fault list are in it;
+  edge of the last write against the end edge and the WRSTN pulse, and the
+  external WSC source: WSC actions held for a number of clocks, and scans
+  (optional CaptureWR, up to 32 ShiftWR clocks, optional UpdateWR, one
+  action a clock, back to back) that check the bits received on
+  ``ext_wso_o`` against the model. The expected values and the fault list are in it;
   ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable copies.
 - Continuous checks: the excluded port passes straight through every clock
   in every instruction; the START accept edge E0 and the rising edge of
   ``irq_o`` are taken from the buses at the falling edge; per-tile WPC
-  strobes and pattern fetches are counted; a clock watchdog stops a hung
-  test.
+  strobes and pattern fetches are counted; where the script enables it,
+  ``ext_wso_o`` must equal the chain's return ``wso_i`` every clock; a clock
+  watchdog stops a hung test.
+- The external WSC source (``ext_wsc_i``, ``ext_wsi_i``) is driven like a
+  chip-level 1149.1 TAP would: each action changes just after a rising edge
+  and is taken by the next one; ``ext_wso_o`` is sampled at the falling edge
+  before each ShiftWR edge. It is idle (no strobe, WRSTN high) otherwise.
 
 The behavioural tile
 --------------------
@@ -228,6 +237,33 @@ Tests
      - the ``top_outward`` sequence with 12 wire faults; the cascade inputs
        unload on two different shift beats, so a swap can first show on
        one of its two wires
+   * - ``top_wsc_ext``
+     - defaults, 64 exposed cells (L = 8), 3 patterns
+     - the external WSC source. With WSC_SEL.EXTERNAL = 0 an external
+       scan with CaptureWR and UpdateWR and an external WRSTN pulse reach
+       no wrapper (no serial control clock, the engine's readback and the
+       port check unchanged). With EXTERNAL = 1 (WSC_SEL reads 1,
+       STATUS.WSC_EXT 1): per-tile opcodes (every defined one, 0x4 to 0xE)
+       shifted in through ``ext_wsi_i`` (``N_TILES * 4`` ShiftWR clocks in
+       parts of up to 32, then UpdateWR) and read back by CaptureWR and
+       shift on ``ext_wso_o`` with the serial commands' chain mapping (tile
+       N-1 first, least significant bit first), port-level mode check; a
+       shift without UpdateWR leaves the modes; a WIR broadcast, a scan and
+       a wrapper reset by SER_CMD each refused (SER_REFUSED, SER_BUSY 0, no
+       serial control clock, modes kept); one external WRSTN clock: every
+       wrapper NORMAL; INTEST loaded externally and an inward run with the
+       external source selected (two faulty tiles, checked against the
+       model, STATUS with WSC_EXT): WSC_SEL written with its own value
+       mid-run sets no error, WSC_SEL = 0 mid-run is refused
+       (WSC_SEL_REFUSED, value 1 kept), a SER_CMD mid-run refused; the
+       engine's WRSTN (CTRL.SOFT_RESET) with the external source selected
+       returns every wrapper to NORMAL (WRSTN is the AND of both), WSC_SEL
+       kept. Back at EXTERNAL = 0 (STATUS.WSC_EXT 0): per-tile WIR scans
+       and readback by the engine, external scans, UpdateWR and WRSTN with
+       no effect, a correct inward run; WSC_SEL = 1 while a WIR broadcast
+       is busy refused (value 0 kept, the broadcast completes); a pin
+       reset returns WSC_SEL to 0. ``ext_wso_o`` equals ``wso_i`` every
+       clock throughout
 
 Random STALL and the latency bound. The specification's bound counts the
 read latency plus the STALL clocks before record 0 is accepted. The
@@ -314,14 +350,15 @@ All are measured by ``make test``.
 Not covered here: outward runs with inactive tiles (a tile without strobes
 keeps driving its old update stages into the next tile's capture), more
 than one wire fault at a time, faults on the non-cascade outputs, a serial
-scan of the WBR in EXTEST through the engine, the external WSC select,
-isolation under EXTEST capture.
+scan of the WBR in EXTEST through the engine or the external port, a
+WSC_SEL change in the SER_BUSY window of a soft reset, isolation under
+EXTEST capture.
 
 What was run
 ------------
 
-``python3 tests/run.py -k top_ -j 2``: all nine tests pass on Verilator
-5.052 (with the bound checkers) and Icarus Verilog 13, 18 runs in about one
+``python3 tests/run.py -k top_ -j 2``: all ten tests pass on Verilator
+5.052 (with the bound checkers) and Icarus Verilog 13, 20 runs in about one
 and a half minutes including three Verilator builds. Figures:
 ``cascade_faults_located`` = 18 of 18 (``top_outward``) and 12 of 12
 (``top_outward_w3``), outward ``run_time_*`` = 403 and 176, equal to the
@@ -336,4 +373,10 @@ runs of ``top_corner_n4`` fail on both simulators against an engine that
 drives WRSTN at the SOFT_RESET accept and has no SER_BUSY window: WRSTN five
 clocks before the end edge, a false fail on the tile whose slot issued last,
 SER_BUSY read 0, the WIR broadcast and the START after the end edge
-accepted.
+accepted. ``top_wsc_ext`` fails on Icarus against each of these RTL copies:
+the engine's WRSTN not ANDed in while the external source is selected, the
+external WRSTN ignored, SER_CMD not refused while EXTERNAL is 1, a WSC_SEL
+change accepted while a run is busy, a write of the current WSC_SEL value
+refused, ``ext_wso_o`` tied to 0, ``ext_wsi_i`` ignored, the select stuck
+at the engine, the select stuck at the external source, and the external
+WRSTN reaching the wrappers while the engine is selected.

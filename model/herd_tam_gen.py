@@ -28,6 +28,9 @@ C_END, C_CONFIG, C_TAMSPLIT, C_CHAIN, C_WR, C_RD, C_RDERR, C_WAIT = range(8)
 C_WRSTNCHK, C_AFTEREND = range(32, 34)
 (C_PISET, C_STROBEOUT, C_WIREMAP, C_CASCLOC, C_CASCFIG,
  C_OUTCHK) = range(34, 40)
+C_EXTACT, C_EXTSCAN, C_EXTWSOCHK = range(40, 43)
+# C_EXTSCAN flags: SelectWIR, CaptureWR before, UpdateWR after, check WSO.
+EXT_SELECT_WIR, EXT_CAPTURE, EXT_UPDATE, EXT_CHECK = 1, 2, 4, 8
 
 EV_PSHIFT, EV_SSHIFT = 0, 1
 RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND = 0, 1, 2, 3
@@ -96,6 +99,8 @@ class Bench:
         self.opcodes = [model.OP_NORMAL] * self.params.n_tiles
         self.errors = 0
         self.lat = (1, 1, 0)
+        # STATUS.WSC_EXT while the external WSC source is selected.
+        self.wsc_ext = 0
 
     # ---------------------------------------------------------------- setup
     def header(self):
@@ -265,7 +270,8 @@ class Bench:
                     f"{model.FAULT_NAMES[fault[0]]} index={fault[1]} "
                     f"stuck-at-{fault[2]} detected="
                     f"{contexts.get(tile, model.Context()).fail}")
-        status = model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
+        status = (model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
+                  | self.wsc_ext)
         self.sc.rd("STATUS", status, 0xFF, note="STATUS after the run")
         self.status = status
         self.sc.rd("ERROR", expect_error, model.ERR_ALL)
@@ -862,9 +868,203 @@ def test_outward(bench):
     bench.mode_check(20)
 
 
+# WSC bits as the testbench drives them on ext_wsc_i: {select_wir, shift_wr,
+# capture_wr, update_wr, wrstn}.
+WSC_IDLE, WSC_WRSTN_LOW = 0x01, 0x00
+WSC_SELECT_WIR, WSC_SHIFT, WSC_CAPTURE, WSC_UPDATE = 0x10, 0x08, 0x04, 0x02
+
+
+def ext_wir_scan(bench, opcodes, readback=True, update=True):
+    """Chain-long WIR scan from the external WSC source, one WSC action a
+    clock: CaptureWR (with readback), N_TILES * 4 ShiftWR clocks in parts of
+    up to 32 bits with ext_wso_o checked against the model, UpdateWR after
+    the last part.  The chain mapping is the serial commands' one."""
+    bits_in = model.wir_bits(bench.params, opcodes)
+    bits_out = model.wir_bits(bench.params, bench.opcodes)
+    parts_in = model.chunks(bits_in)
+    parts_out = model.chunks(bits_out)
+    for index, ((din, length), (dout, _)) in enumerate(zip(parts_in,
+                                                           parts_out)):
+        last = index == len(parts_in) - 1
+        flags = EXT_SELECT_WIR
+        if readback:
+            flags |= EXT_CHECK
+            if index == 0:
+                flags |= EXT_CAPTURE
+        if update and last:
+            flags |= EXT_UPDATE
+        bench.sc.add(C_EXTSCAN, flags, length, din, dout,
+                     note=f"external WIR scan part {index}")
+    if update:
+        bench.opcodes = list(opcodes)
+        bench.modes = [model.opcode_mode(op) for op in opcodes]
+
+
+def ext_readback(bench):
+    ext_wir_scan(bench, bench.opcodes, readback=True)
+
+
+def test_wsc_ext(bench):
+    """The external WSC source (WSC_SEL, ext_wsc_i, ext_wsi_i, ext_wso_o)."""
+    params = bench.params
+    sc = bench.sc
+    n_tiles = params.n_tiles
+    pat_count = bench.case.get("pat_count", 3)
+    all_tiles = bench.all_tiles
+    sc.add(C_EXTWSOCHK, 1, note="ext_wso_o equals wso_i every clock")
+    sc.rd("WSC_SEL", 0, note="WSC_SEL at reset")
+    sc.rd("STATUS", 0, model.ST_WSC_EXT)
+    bench.readback()
+    # EXTERNAL = 0: the external port has no effect, even a WRSTN pulse.
+    bench.broadcast(model.OP_ISOLATE)
+    bench.readback()
+    sc.add(C_SERMARK, note="count serial control clocks at the wrappers")
+    ext_wir_scan(bench, [model.OP_EXTEST] * n_tiles, readback=False,
+                 update=False)
+    sc.add(C_EXTSCAN, EXT_SELECT_WIR | EXT_CAPTURE | EXT_UPDATE, 32,
+           0xFFFFFFFF, 0, note="external capture, shift and update, "
+                               "not selected")
+    sc.add(C_EXTACT, WSC_WRSTN_LOW, 0, 3, note="external WRSTN, not selected")
+    sc.add(C_NOSER, note="no external WSC action reached the wrappers")
+    bench.readback()
+    bench.mode_check(20)
+    # EXTERNAL = 1: per-tile opcodes through the external port, read back.
+    sc.wr("WSC_SEL", 1, note="hand the WSC to the external source")
+    sc.rd("WSC_SEL", 1)
+    sc.rd("STATUS", model.ST_WSC_EXT, model.ST_WSC_EXT | model.ST_SER_BUSY,
+          note="STATUS.WSC_EXT follows the select")
+    choices = [model.OP_NORMAL, model.OP_INTEST, model.OP_EXTEST,
+               model.OP_ISOLATE, model.OP_BYPASS] + list(range(4, 15))
+    for rnd in range(2):
+        opcodes = [choices[(tile + 7 * rnd) % len(choices)]
+                   for tile in range(n_tiles)]
+        bench.rng.shuffle(opcodes)
+        ext_wir_scan(bench, opcodes, readback=True)
+        ext_readback(bench)
+        bench.mode_check()
+    # A shift without UpdateWR leaves every mode alone.
+    sc.add(C_EXTSCAN, EXT_SELECT_WIR, 12, 0xABC, 0,
+           note="external WIR shift without update")
+    bench.mode_check(20)
+    ext_readback(bench)
+    # The engine's serial commands are refused while the external source is
+    # selected: nothing shifts, the modes stay.
+    sc.wr("ERROR", model.ERR_ALL)
+    sc.add(C_SERMARK)
+    for cmd, what in ((model.SER_WIR_BCAST | (model.OP_BYPASS << 16),
+                       "WIR broadcast"),
+                      (model.SER_SCAN | (31 << 8) | (1 << 4), "scan"),
+                      (model.SER_RESET, "wrapper reset")):
+        sc.wr("SER_CMD", cmd, note=f"{what} with the external WSC selected")
+        sc.rd("STATUS", model.ST_WSC_EXT, model.ST_WSC_EXT | model.ST_SER_BUSY,
+              note="not busy")
+        sc.rd("ERROR", model.ERR_SER_REFUSED, model.ERR_ALL)
+        sc.wr("ERROR", model.ERR_ALL)
+    sc.add(C_WAIT, 4 * n_tiles + 8)
+    sc.add(C_NOSER, note="the refused commands shifted nothing")
+    bench.mode_check(20)
+    ext_readback(bench)
+    # External WRSTN low: every wrapper NORMAL.
+    sc.add(C_EXTACT, WSC_WRSTN_LOW, 0, 1, note="external WRSTN low, 1 clock")
+    bench.opcodes = [model.OP_NORMAL] * n_tiles
+    bench.modes = [model.MODE_NORMAL] * n_tiles
+    bench.mode_check(20)
+    ext_readback(bench)
+    # INTEST through the external port, then a run with the external source
+    # still selected: a WSC_SEL change while the run is busy is refused and
+    # the value kept; a write of the same value is no change.
+    ext_wir_scan(bench, [model.OP_INTEST] * n_tiles, readback=True)
+    ext_readback(bench)
+    bench.mode_check(20)
+    sc.wr("ERROR", model.ERR_ALL)
+    bench.wsc_ext = model.ST_WSC_EXT
+
+    def switch_mid_run(bench):
+        sc.add(C_WAIT, 60)
+        sc.rd("STATUS", model.ST_RUN_BUSY | model.ST_WSC_EXT,
+              model.ST_RUN_BUSY | model.ST_WSC_EXT, note="busy, external")
+        sc.wr("WSC_SEL", 1, note="WSC_SEL written with its value while busy")
+        sc.rd("ERROR", 0, model.ERR_ALL, note="no change, no refusal")
+        sc.wr("WSC_SEL", 0, note="WSC_SEL change while a run is busy")
+        sc.rd("WSC_SEL", 1, note="the change was refused, the value kept")
+        sc.rd("ERROR", model.ERR_WSC_SEL_REFUSED, model.ERR_ALL)
+        sc.rd("STATUS", model.ST_RUN_BUSY | model.ST_WSC_EXT,
+              model.ST_RUN_BUSY | model.ST_WSC_EXT)
+        sc.add(C_SERMARK)
+        sc.wr("SER_CMD", model.SER_WIR_BCAST | (model.OP_BYPASS << 16),
+              note="WIR broadcast while busy and external")
+        sc.add(C_WAIT, 4 * n_tiles + 8)
+        sc.add(C_NOSER, note="nothing shifted")
+    bench.run(pat_count, all_tiles,
+              faults=bench.random_faults([2, n_tiles - 3]),
+              during=switch_mid_run,
+              expect_error=model.ERR_WSC_SEL_REFUSED | model.ERR_SER_REFUSED,
+              label="run with the external WSC selected")
+    sc.rd("WSC_SEL", 1, note="still external after the run")
+    sc.wr("ERROR", model.ERR_ALL)
+    ext_readback(bench)
+    # The engine's WRSTN (soft reset) reaches the wrappers with the external
+    # source selected: WRSTN is the AND of both.
+    sc.wr("CTRL", model.CTRL_SOFT_RESET, note="soft reset, external selected")
+    sc.add(C_WAITIDLE, 2000)
+    sc.rd("WSC_SEL", 1, note="registers keep their values")
+    sc.rd("ERROR", 0, model.ERR_ALL)
+    bench.opcodes = [model.OP_NORMAL] * n_tiles
+    bench.modes = [model.MODE_NORMAL] * n_tiles
+    ext_readback(bench)
+    bench.mode_check(20)
+    # Back to EXTERNAL = 0: the engine's serial commands work again and the
+    # external port has no effect.
+    sc.wr("WSC_SEL", 0, note="the WSC back to the engine")
+    sc.rd("WSC_SEL", 0)
+    sc.rd("STATUS", 0, model.ST_WSC_EXT, note="STATUS.WSC_EXT cleared")
+    bench.wsc_ext = 0
+    opcodes = [choices[(tile + 3) % len(choices)] for tile in range(n_tiles)]
+    bench.rng.shuffle(opcodes)
+    bench.wir_scan(opcodes, readback=False)
+    bench.readback()
+    bench.mode_check()
+    sc.add(C_SERMARK)
+    ext_wir_scan(bench, [model.OP_ISOLATE] * n_tiles, readback=False,
+                 update=False)
+    sc.add(C_EXTSCAN, EXT_SELECT_WIR | EXT_UPDATE, 4, 0x3, 0,
+           note="external shift and update, not selected")
+    sc.add(C_EXTACT, WSC_WRSTN_LOW, 0, 3, note="external WRSTN, not selected")
+    sc.add(C_NOSER, note="no external WSC action reached the wrappers")
+    sc.rd("ERROR", 0, model.ERR_ALL)
+    bench.readback()
+    bench.mode_check(20)
+    bench.broadcast(model.OP_INTEST)
+    bench.readback()
+    bench.run(pat_count, all_tiles, faults=bench.random_faults([1]),
+              label="run after the external source")
+    # A WSC_SEL change while a serial command is busy is refused.
+    sc.wr("ERROR", model.ERR_ALL)
+    sc.wr("SER_CMD", model.SER_WIR_BCAST | (model.OP_BYPASS << 16),
+          note="a long serial command")
+    sc.rd("STATUS", model.ST_SER_BUSY, model.ST_SER_BUSY | model.ST_WSC_EXT)
+    sc.wr("WSC_SEL", 1, note="switch while a serial command is busy")
+    sc.rd("WSC_SEL", 0, note="the switch was refused")
+    sc.add(C_WAITIDLE, 2000)
+    sc.rd("ERROR", model.ERR_WSC_SEL_REFUSED, model.ERR_ALL)
+    sc.rd("STATUS", 0, model.ST_WSC_EXT)
+    sc.wr("ERROR", model.ERR_ALL)
+    bench.opcodes = [model.OP_BYPASS] * n_tiles
+    bench.modes = [model.MODE_BYPASS] * n_tiles
+    bench.readback()
+    bench.mode_check(20)
+    # A pin reset returns WSC_SEL to 0.
+    sc.wr("WSC_SEL", 1)
+    bench.pin_reset()
+    sc.rd("WSC_SEL", 0, note="WSC_SEL after a pin reset")
+    bench.readback()
+    bench.mode_check(20)
+    sc.add(C_EXTWSOCHK, 0)
+
+
 TESTS = {"wir": test_wir, "inward": test_inward, "campaign": test_campaign,
          "runtime": test_runtime, "corner": test_corner,
-         "outward": test_outward}
+         "outward": test_outward, "wsc_ext": test_wsc_ext}
 
 
 def read_case(path):

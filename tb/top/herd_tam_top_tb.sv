@@ -67,7 +67,10 @@ module herd_tam_top_tb
     C_WIREMAP   = 36,
     C_CASCLOC   = 37,
     C_CASCFIG   = 38,
-    C_OUTCHK    = 39
+    C_OUTCHK    = 39,
+    C_EXTACT    = 40,
+    C_EXTSCAN   = 41,
+    C_EXTWSOCHK = 42
   } cmd_e;
 
   typedef enum int {
@@ -161,13 +164,15 @@ module herd_tam_top_tb
   logic [3*N_TILES-1:0] eng_wpc_bits;
   logic [N_TILES*OUT_W-1:0] chip_out_bits;
   logic [N_TILES*IN_W-1:0] core_in_bits;
+  // External WSC source, driven by the script like a chip-level TAP: one
+  // WSC action a clock, changed just after a rising edge; idle otherwise.
   wsc_t ext_wsc;
+  logic ext_wsi;
+  bit ext_wso_check = 1'b0;
 
-  assign eng_wpc_bits = eng_wpc;
-  // External WSC source idle: no strobe, WRSTN released.
-  assign ext_wsc = wsc_t'(5'b0_0001);
+  assign eng_wpc_bits  = eng_wpc;
   assign chip_out_bits = chip_out;
-  assign core_in_bits = core_in;
+  assign core_in_bits  = core_in;
 
   initial begin
     clk = 1'b0;
@@ -212,7 +217,7 @@ module herd_tam_top_tb
       .wsi_o      (eng_wsi),
       .wso_i      (eng_wso),
       .ext_wsc_i  (ext_wsc),
-      .ext_wsi_i  (1'b0),
+      .ext_wsi_i  (ext_wsi),
       .ext_wso_o  (ext_wso),
       .irq_o      (irq)
   );
@@ -452,6 +457,8 @@ module herd_tam_top_tb
       end
       if (eng_wsc.shift_wr || eng_wsc.capture_wr || eng_wsc.update_wr || !eng_wsc.wrstn)
         serial_action_count++;
+      // The specification's ext_wso_o is the chain's return, wso_i.
+      if (ext_wso_check && ext_wso !== eng_wso) error("ext_wso_o differs from wso_i");
     end
     irq_prev = irq;
   end
@@ -478,6 +485,59 @@ module herd_tam_top_tb
     if ((data & mask) !== (expected & mask))
       error($sformatf(
             "read 0x%02h = 0x%08h, expected 0x%08h under mask 0x%08h", adr, data, expected, mask));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // External WSC source
+  // ---------------------------------------------------------------------------
+  // Present one WSC action from just after the next rising edge; the edge
+  // after it takes the action.
+  task automatic ext_drive(input wsc_t action, input logic data);
+    @(posedge clk);
+    ext_wsc <= action;
+    ext_wsi <= data;
+  endtask
+
+  task automatic ext_idle();
+    @(posedge clk);
+    ext_wsc <= WSC_IDLE;
+    ext_wsi <= 1'b0;
+  endtask
+
+  // Optional CaptureWR, LENGTH ShiftWR clocks with ext_wsi_i = din[i] and
+  // ext_wso_o sampled before shift i, optional UpdateWR, back to back.
+  // flags: [0] SelectWIR, [1] CaptureWR first, [2] UpdateWR last, [3] check
+  // the received bits against expected.
+  task automatic ext_scan(input logic [31:0] flags, input int length, input logic [31:0] din,
+                          input logic [31:0] expected);
+    wsc_t action;
+    logic [31:0] received;
+    received = '0;
+    if (length < 1 || length > 32) error($sformatf("external scan of %0d bits", length));
+    if (flags[1]) begin
+      action = WSC_IDLE;
+      action.select_wir = flags[0];
+      action.capture_wr = 1'b1;
+      ext_drive(action, 1'b0);
+    end
+    for (int shift = 0; shift < length; shift++) begin
+      action = WSC_IDLE;
+      action.select_wir = flags[0];
+      action.shift_wr = 1'b1;
+      ext_drive(action, din[shift]);
+      @(negedge clk);
+      received[shift] = ext_wso;
+    end
+    if (flags[2]) begin
+      action = WSC_IDLE;
+      action.select_wir = flags[0];
+      action.update_wr = 1'b1;
+      ext_drive(action, 1'b0);
+    end
+    ext_idle();
+    if (flags[3] && received !== expected)
+      error($sformatf(
+            "external scan received 0x%08h, model 0x%08h (%0d bits)", received, expected, length));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -909,6 +969,12 @@ module herd_tam_top_tb
           if (casc_total == 0 || casc_hits != casc_total)
             error($sformatf("%0d of %0d cascade faults located", casc_hits, casc_total));
         end
+        C_EXTACT: begin
+          repeat (arg[2]) ext_drive(wsc_t'(arg[0][4:0]), arg[1][0]);
+          ext_idle();
+        end
+        C_EXTSCAN: ext_scan(arg[0], int'(arg[1]), arg[2], arg[3]);
+        C_EXTWSOCHK: ext_wso_check = arg[0][0];
         C_SERMARK: serial_action_mark = serial_action_count;
         C_NOSER: begin
           if (serial_action_count != serial_action_mark)
@@ -981,6 +1047,8 @@ module herd_tam_top_tb
     // Reset falls after time 0, so the asynchronous reset acts on the random
     // initial state before the first clock edge, as it would on silicon.
     rst_n = 1'b1;
+    ext_wsc = WSC_IDLE;
+    ext_wsi = 1'b0;
     tam_fwd = '0;
     tam_ret = 2'(TAM_LATENCY);
     chain_len = '0;

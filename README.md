@@ -107,9 +107,8 @@ marked `xfail`. What is not built, not run or not covered:
   wire fault at a time, on cascade wires only, with every tile active; more
   than one wire fault at a time, inactive tiles in an outward run and faults
   on the other tile outputs are not tested.
-- The external WSC source (`WSC_SEL`, `ext_wsc_i`) is checked only in the
-  serial controller's unit test, not at top level. A serial scan of the WBR
-  in EXTEST is checked in the wrapper's unit test, not through the engine.
+- A serial scan of the WBR in EXTEST is checked in the wrapper's unit test,
+  not through the engine's serial controller.
 - A boundary cell's output mux has two select flops (safe value, then cell
   or update stage). An instruction change that flips both at one edge
   (EXTEST to INTEST or ISOLATE and back) can pass the third input for the
