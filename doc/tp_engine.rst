@@ -133,7 +133,17 @@ Tests
        ignored, FIFO emptied by stop, address cleared by the next start;
        timeout 1, 25 and 300 clocks (pulse exactly one clock after the count
        of clocks without ACK reaches FETCH_TIMEOUT), timeout 0 is off; stop
-       in the middle with requests outstanding, then a correct run
+       in the middle with requests outstanding, then a correct run; ERR
+       against the timeout: FETCH_TIMEOUT T = 1, 2, 3, 7 and N + 2, ERR
+       after a fixed latency of T - 2 to T + 1 clocks at record 0 (CYC just
+       raised by the start) and at record 4 (CYC raised again by one pop of
+       a full FIFO): ERR in or before the clock where the count reaches T
+       gives ``fetch_err_o`` alone, latency T or more ``fetch_timeout_o``
+       alone, each at its exact edge, never both, with the record's failing
+       address; failing address 0 in and out of the first reset, after a pin
+       reset that follows an ERR, and after pin resets in the middle of a
+       fetch (requests outstanding, with STALL, with a hung record), every
+       output idle in and after the reset, then a correct run
      - N 16; N 4 (seed 7)
    * - ``engine_serial`` (``tb_serial``)
      - against a daisy chain of N wrapper stages built in the bench from the
@@ -188,7 +198,26 @@ Tests
        give 0, none is accepted in the clock after it, later ones give the
        context of the bench's merge model (first failing pattern, beat and
        mask, union, count); ``ctl_stall_o`` high in exactly that one clock
-       over the run; fail, done map and STATUS, a passing tile's context 0
+       over the run; fail, done map and STATUS, a passing tile's context 0;
+       fetch aborts: a hung record with FETCH_TIMEOUT on (record 0, records
+       in the middle with and without a stall before the abort, a partial
+       mask, FETCH_TIMEOUT 1) and ERR (record 0, in the middle, with the
+       timeout on), and ERR at record 0 one clock before, in and after the
+       clock where the timeout count reaches the limit: STATUS aborted with
+       cause 2 or 1, only that cause's ERROR bit, IRQ_STATUS, FAIL_ADDR the
+       record's address, ABORT_MAP = ACTIVE_MAP, DONE_MAP and FAIL_MAP 0,
+       CYC low in the clock after and no later request, the strobes that
+       issued before the abort edge Ax (the edge after the one that samples
+       ERR, or after the one ending the clock in which the pattern bus's
+       count reaches FETCH_TIMEOUT; for record 0 that edge is also checked
+       against E0 + 2), the run end (``irq_o``) at Ax + TAM_LATENCY + 2,
+       RUN_CYCLES, STALL_CYCLES; pin reset after a fetch-aborted run and in
+       the middle of a slow-fetch run with every RW register, the error
+       bits, the counters and the maps away from reset: WRSTN low, no strobe
+       and no pattern request in reset, then every register of the map reads
+       its reset value (SHIFT_BEATS ceil(CHAIN_LEN / TAM_W), CONFIG the
+       parameters, ID, all others 0), ``irq_o`` low, WSC idle, the engine
+       idle for 3 N clocks, and the next run correct
      - N 16 / W 8 / L 256 / TL 0; N 4; N 4 / W 3 / L 15 / TL 2;
        N 64 / TL 3
 
@@ -198,7 +227,14 @@ Decisions where the specification is silent
 - Read latency of the pattern memory counts from the accepting edge to the
   edge that samples ACK, as the specification's Timing section defines it.
 - The timeout counts clocks with CYC high and neither ACK nor ERR; the
-  pulse is expected in the clock after the count reaches FETCH_TIMEOUT.
+  pulse is expected in the clock after the count reaches FETCH_TIMEOUT. A
+  clock that samples ERR is not counted, so ERR in the clock where the count
+  would reach FETCH_TIMEOUT is an ERR abort (cause 1) and no timeout; a clock
+  with CYC low starts the count again.
+- The timeout abort drops CYC in the clock after the count reaches
+  FETCH_TIMEOUT, as an ERR abort does in the clock after ERR.
+- After a pin reset STATUS reads 0 (SER_BUSY included: the specification
+  drives WRSTN low only while in reset).
 - "CYC dropped the clock after" ERR is read as CYC low in the clock after
   the edge that samples ERR; after ``seq_fetch_stop`` CYC is low from the
   stop edge.

@@ -235,6 +235,44 @@ module tb_engine_seq #(
     end
   end
 
+  bit idle_checking = 1'b0;  // see the idle monitor below
+
+  // Pattern bus reference for the fetch-abort runs. The specification's
+  // FETCH_TIMEOUT count is the clocks with CYC high and neither ACK nor ERR;
+  // pat_reach_edge is the edge ending the clock in which it first reaches
+  // pat_quiet_limit, pat_err_edge the edge that samples the first ERR, and
+  // pat_fail_edge the earlier of the two. Also CYC in the clock after it and
+  // the requests accepted after it.
+  int pat_quiet_clocks = 0;
+  int pat_quiet_limit = 0;
+  longint pat_reach_edge = -1;
+  longint pat_err_edge = -1;
+  longint pat_fail_edge = -1;
+  int pat_cyc_after = -1;
+  int pat_req_after = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pat_fail_edge >= 0 && now_edge() == pat_fail_edge + 1) pat_cyc_after = int'(pat_cyc);
+      if (pat_fail_edge >= 0 && now_edge() > pat_fail_edge && pat_cyc && pat_stb && !pat_stall)
+        pat_req_after++;
+      if (pat_cyc && (pat_ack || pat_err)) begin
+        if (pat_err && pat_err_edge < 0) begin
+          pat_err_edge = now_edge();
+          if (pat_fail_edge < 0) pat_fail_edge = now_edge();
+        end
+        pat_quiet_clocks = 0;
+      end else if (pat_cyc) begin
+        pat_quiet_clocks++;
+        if (pat_quiet_limit != 0 && pat_quiet_clocks == pat_quiet_limit && pat_reach_edge < 0) begin
+          pat_reach_edge = now_edge();
+          if (pat_fail_edge < 0) pat_fail_edge = now_edge();
+        end
+      end else begin
+        pat_quiet_clocks = 0;
+      end
+    end
+  end
+
   // Control slave stall: counted every clock.
   int ctl_stall_clocks = 0;
   longint ctl_stall_last_edge = 0;
@@ -749,6 +787,214 @@ module tb_engine_seq #(
     flip_tile = -1;
   endtask
 
+  // Like wait_run_end, but a run still busy after max_clocks is a hang and
+  // stops the test at once.
+  task automatic wait_run_end_within(input string name, input longint max_clocks);
+    logic [31:0] status;
+    longint deadline;
+    deadline = now_edge() + max_clocks;
+    do begin
+      clocks(8);
+      rd(REG_STATUS, status);
+    end while (status[STATUS_RUN_BUSY] && now_edge() < deadline);
+    if (status[STATUS_RUN_BUSY]) begin
+      fail_now($sformatf("%s: run still busy %0d clocks on (hang)", name, max_clocks));
+      $fatal(1, "run hang");
+    end
+    clocks(4);
+  endtask
+
+  // Fetch abort through the whole engine. Record bad_record answers ERR
+  // (use_err) or never (a hang), with FETCH_TIMEOUT = limit and a fixed read
+  // latency within the bound (no lost slot before the bad record). The abort
+  // is taken at Ax, the edge after the one that samples ERR (expect_timeout
+  // = 0) or after the one ending the clock in which the pattern bus's count of
+  // clocks without a response reaches the limit (expect_timeout = 1); the run
+  // ends at Ax + TAM_LATENCY + 2 with STATUS aborted and the cause, the
+  // cause's error bit alone, FAIL_ADDR the bad record's address, ABORT_MAP =
+  // ACTIVE_MAP, DONE_MAP = 0, and the lost slots from the bad record's slot
+  // to Ax - 1. For bad_record 0 the edge is also checked against the first
+  // request accepted at E0 + 2.
+  task automatic fetch_abort_run(input string name, input int patterns, input int beats,
+                                 input logic [63:0] mask, input int bad_record, input bit use_err,
+                                 input int limit, input int latency, input bit expect_timeout);
+    logic [31:0] base, bad_addr, exp_status;
+    longint ref_edge, abort_edge, end_edge, issue_base, bad_issue;
+    int slots, bad_slot, issued_slots, stalls, dummy_stalls, cause, err_bit;
+    base = 32'h0000_A000;
+    bad_addr = base + 32'(4 * bad_record);
+    program_run(base, patterns, beats, 1'b0, mask, 1'b1);
+    wr(REG_FETCH_TIMEOUT, 32'(limit));
+    u_mem.latency_min = latency;
+    u_mem.latency_max = latency;
+    u_mem.stall_pct = 0;
+    u_mem.err_en = use_err;
+    u_mem.err_addr = bad_addr;
+    u_mem.hang_en = !use_err;
+    u_mem.hang_addr = bad_addr;
+    pat_quiet_limit = limit;
+    pat_reach_edge = -1;
+    pat_err_edge = -1;
+    pat_fail_edge = -1;
+    pat_cyc_after = -1;
+    pat_req_after = 0;
+    start_run(base, patterns, beats, 1'b0, mask);
+    slots = N_TILES * patterns * run_kind_beats;
+    wait_run_end_within(name, slots + 3 * N_TILES + limit + 200);
+    u_mem.err_en = 1'b0;
+    u_mem.hang_en = 1'b0;
+    pat_quiet_limit = 0;
+    cause = expect_timeout ? CAUSE_TIMEOUT : CAUSE_FETCH;
+    err_bit = expect_timeout ? ERR_TIMEOUT : ERR_FETCH;
+    ref_edge = expect_timeout ? pat_reach_edge : pat_err_edge;
+    checks++;
+    if (ref_edge < 0 || pat_fail_edge != ref_edge) begin
+      fail_now($sformatf(
+               "%s: bench: the pattern bus shows %0s first (ERR edge %0d, count edge %0d)",
+               name,
+               expect_timeout ? "no timeout" : "no ERR",
+               pat_err_edge,
+               pat_reach_edge
+               ));
+      return;
+    end
+    if (bad_record == 0 && ref_edge != start_edge + 2 + (expect_timeout ? limit - 1 : latency))
+      fail_now($sformatf(
+               "%s: %0s at edge %0d, expected E0 + %0d",
+               name,
+               expect_timeout ? "count reached the limit" : "ERR sampled",
+               ref_edge,
+               2 + (expect_timeout ? limit - 1 : latency)
+               ));
+    abort_edge = ref_edge + 1;
+    end_edge = abort_edge + TAM_LATENCY + 2;
+    issue_base = start_edge + N_TILES + 1;
+    bad_slot = ((bad_record / beats) * run_kind_beats + (bad_record % beats)) * N_TILES;
+    bad_issue = issue_base + bad_slot;
+    stalls = (abort_edge > bad_issue) ? int'(abort_edge - bad_issue) : 0;
+    issued_slots = (abort_edge > issue_base) ? int'(abort_edge - issue_base) : 0;
+    if (issued_slots > bad_slot) issued_slots = bad_slot;
+    check_strobes(name, slots, 1'b1, dummy_stalls);
+    checks++;
+    if (log_count != count_active(issued_slots))
+      fail_now($sformatf(
+               "%s: %0d strobes, expected %0d (slots issued before the abort)",
+               name,
+               log_count,
+               count_active(
+                   issued_slots
+               )
+               ));
+    if (log_count > 0 && log_edge[log_count-1] > abort_edge)
+      fail_now(
+          $sformatf(
+          "%s: strobe at edge %0d after the abort edge %0d", name, log_edge[log_count-1], abort_edge
+          ));
+    if (irq_rise_edge != end_edge)
+      fail_now($sformatf(
+               "%s: run end (irq_o) at edge %0d, expected the abort edge %0d + TAM_LATENCY + 2 = %0d",
+               name,
+               irq_rise_edge,
+               abort_edge,
+               end_edge
+               ));
+    if (pat_cyc_after != 0)
+      fail_now($sformatf(
+               "%s: CYC not dropped in the clock after the %0s",
+               name,
+               expect_timeout ? "timeout count" : "ERR"
+               ));
+    if (pat_req_after != 0)
+      fail_now($sformatf("%s: %0d requests after the abort", name, pat_req_after));
+    exp_status = 32'h0;
+    exp_status[STATUS_RUN_END] = 1'b1;
+    exp_status[STATUS_ABORTED] = 1'b1;
+    exp_status[STATUS_CAUSE_LSB+:2] = 2'(cause);
+    expect_rd(REG_STATUS, exp_status, $sformatf("%s: STATUS", name));
+    expect_rd(REG_ERROR, 32'h1 << err_bit, $sformatf("%s: ERROR", name));
+    expect_rd(REG_IRQ_STATUS, (32'h1 << IRQ_DONE) | (32'h1 << IRQ_ERROR), $sformatf(
+              "%s: IRQ_STATUS", name));
+    expect_rd(REG_FAIL_ADDR, bad_addr, $sformatf("%s: FAIL_ADDR", name));
+    expect_rd(REG_RUN_CYCLES, 32'(end_edge - start_edge), $sformatf("%s: RUN_CYCLES", name));
+    expect_rd(REG_STALL_CYCLES, 32'(stalls), $sformatf("%s: STALL_CYCLES", name));
+    expect_rd(REG_ACTIVE_MAP0, run_mask[31:0], $sformatf("%s: ACTIVE_MAP0", name));
+    expect_rd(REG_ACTIVE_MAP1, run_mask[63:32], $sformatf("%s: ACTIVE_MAP1", name));
+    expect_rd(REG_ABORT_MAP0, run_mask[31:0], $sformatf("%s: ABORT_MAP0", name));
+    expect_rd(REG_ABORT_MAP1, run_mask[63:32], $sformatf("%s: ABORT_MAP1", name));
+    expect_rd(REG_DONE_MAP0, 32'h0, $sformatf("%s: DONE_MAP0", name));
+    expect_rd(REG_DONE_MAP1, 32'h0, $sformatf("%s: DONE_MAP1", name));
+    expect_rd(REG_FAIL_MAP0, 32'h0, $sformatf("%s: FAIL_MAP0", name));
+    expect_rd(REG_FAIL_MAP1, 32'h0, $sformatf("%s: FAIL_MAP1", name));
+    if (pat_cyc !== 1'b0) fail_now($sformatf("%s: pattern CYC high after the run", name));
+    if (u_mem.violation_count != 0) fail_now($sformatf("%s: pattern bus violations", name));
+    $display("NOTE: %s: abort taken %0d clocks after START, %0d strobes, %0d lost slots", name,
+             abort_edge - start_edge, log_count, stalls);
+  endtask
+
+  // Every register of the specification's register map at its reset value,
+  // read through the control slave, and the engine's outputs idle.
+  task automatic check_reset_values(input string name);
+    logic [31:0] config_exp;
+    config_exp = {16'(CHAIN_LEN), 2'b00, 2'(TAM_LATENCY), 4'(TAM_W), 8'(N_TILES)};
+    expect_rd(REG_ID, ID_VALUE, $sformatf("%s: ID", name));
+    expect_rd(REG_CONFIG, config_exp, $sformatf("%s: CONFIG", name));
+    expect_rd(REG_CTRL, 32'h0, $sformatf("%s: CTRL", name));
+    expect_rd(REG_STATUS, 32'h0, $sformatf("%s: STATUS", name));
+    expect_rd(REG_ERROR, 32'h0, $sformatf("%s: ERROR", name));
+    expect_rd(REG_IRQ_EN, 32'h0, $sformatf("%s: IRQ_EN", name));
+    expect_rd(REG_IRQ_STATUS, 32'h0, $sformatf("%s: IRQ_STATUS", name));
+    expect_rd(REG_PAT_BASE, 32'h0, $sformatf("%s: PAT_BASE", name));
+    expect_rd(REG_PAT_COUNT, 32'h0, $sformatf("%s: PAT_COUNT", name));
+    expect_rd(REG_SHIFT_BEATS, 32'(L_RESET), $sformatf("%s: SHIFT_BEATS", name));
+    expect_rd(REG_RUN_MODE, 32'h0, $sformatf("%s: RUN_MODE", name));
+    expect_rd(REG_TILE_MASK0, 32'h0, $sformatf("%s: TILE_MASK0", name));
+    expect_rd(REG_TILE_MASK1, 32'h0, $sformatf("%s: TILE_MASK1", name));
+    expect_rd(REG_FETCH_TIMEOUT, 32'h0, $sformatf("%s: FETCH_TIMEOUT", name));
+    expect_rd(REG_FAIL_MAP0, 32'h0, $sformatf("%s: FAIL_MAP0", name));
+    expect_rd(REG_FAIL_MAP1, 32'h0, $sformatf("%s: FAIL_MAP1", name));
+    expect_rd(REG_ABORT_MAP0, 32'h0, $sformatf("%s: ABORT_MAP0", name));
+    expect_rd(REG_ABORT_MAP1, 32'h0, $sformatf("%s: ABORT_MAP1", name));
+    expect_rd(REG_DONE_MAP0, 32'h0, $sformatf("%s: DONE_MAP0", name));
+    expect_rd(REG_DONE_MAP1, 32'h0, $sformatf("%s: DONE_MAP1", name));
+    expect_rd(REG_ACTIVE_MAP0, 32'h0, $sformatf("%s: ACTIVE_MAP0", name));
+    expect_rd(REG_ACTIVE_MAP1, 32'h0, $sformatf("%s: ACTIVE_MAP1", name));
+    expect_rd(REG_RUN_CYCLES, 32'h0, $sformatf("%s: RUN_CYCLES", name));
+    expect_rd(REG_STALL_CYCLES, 32'h0, $sformatf("%s: STALL_CYCLES", name));
+    expect_rd(REG_FAIL_ADDR, 32'h0, $sformatf("%s: FAIL_ADDR", name));
+    expect_rd(REG_DIAG_INDEX, 32'h0, $sformatf("%s: DIAG_INDEX", name));
+    expect_rd(REG_DIAG_CTX0, 32'h0, $sformatf("%s: DIAG_CTX0", name));
+    expect_rd(REG_DIAG_CTX1, 32'h0, $sformatf("%s: DIAG_CTX1", name));
+    expect_rd(REG_SER_CMD, 32'h0, $sformatf("%s: SER_CMD", name));
+    expect_rd(REG_SER_DIN, 32'h0, $sformatf("%s: SER_DIN", name));
+    expect_rd(REG_SER_DOUT, 32'h0, $sformatf("%s: SER_DOUT", name));
+    expect_rd(REG_WSC_SEL, 32'h0, $sformatf("%s: WSC_SEL", name));
+    checks++;
+    if (irq !== 1'b0) fail_now($sformatf("%s: irq_o high", name));
+    if (pat_cyc !== 1'b0 || pat_stb !== 1'b0) fail_now($sformatf("%s: pattern CYC or STB", name));
+    if (wsc !== WSC_IDLE) fail_now($sformatf("%s: WSC 0x%h, expected idle", name, wsc));
+  endtask
+
+  // Pin reset from a negative edge for reset_clocks clocks: WRSTN low, no
+  // strobe and no pattern request while in reset; released at a negative
+  // edge, then the reset synchroniser's two clocks and a margin.
+  task automatic pin_reset(input string name, input int reset_clocks);
+    @(negedge clk);
+    rst_n = 1'b0;
+    for (int i = 0; i < reset_clocks; i++) begin
+      @(negedge clk);
+      checks++;
+      if (wsc.wrstn !== 1'b0) fail_now($sformatf("%s: WRSTN not low in reset", name));
+      for (int k = 0; k < N_TILES; k++)
+      if (wpc[k] !== 3'b000) fail_now($sformatf("%s: strobe to tile %0d in reset", name, k));
+      if (pat_cyc !== 1'b0) fail_now($sformatf("%s: pattern CYC in reset", name));
+    end
+    rst_n = 1'b1;
+    clocks(4);
+    idle_checking = 1'b1;
+    clocks(3 * N_TILES);
+    idle_checking = 1'b0;
+  endtask
+
   initial begin : watchdog
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
@@ -756,7 +1002,6 @@ module tb_engine_seq #(
   end
 
   // No strobe and no pattern request while the engine is idle.
-  bit idle_checking = 1'b0;
   always @(posedge clk) begin
     if (rst_n && idle_checking) begin
       for (int k = 0; k < N_TILES; k++)
@@ -877,7 +1122,86 @@ module tb_engine_seq #(
     diag_end_run($sformatf("diag_at_end_%0d", lead), lead, (5 * lead + 3) % N_TILES, 3, 6);
     diag_end_run("diag_on_irq", -1, N_TILES - 1, 2, 5);
 
-    // 6. A clean run after everything above.
+    // 6. Fetch aborts through the whole engine: a hung record with the
+    //    timeout on (cause 2), ERR (cause 1), and ERR against the timeout
+    //    around the clock where the count reaches FETCH_TIMEOUT.
+    begin
+      int lat;
+      lat = N_TILES - 2;
+      // Hung record 0, limit N: the count reaches N in the first slot's issue
+      // clock, so one lost slot, then the abort.
+      fetch_abort_run("timeout_record0", 3, 5, all_tiles, 0, 1'b0, N_TILES, lat, 1'b1);
+      // Hung records in the middle: the limit beyond the prefetch lead stalls
+      // the issue stage until the abort (timeout_mid); a shorter one aborts
+      // before the record is needed (timeout_mid_partial).
+      fetch_abort_run("timeout_mid", 3, 5, all_tiles, 5 + 2, 1'b0, 6 * N_TILES + 5, 1, 1'b1);
+      fetch_abort_run("timeout_mid_partial", 3, 5, some_tiles, 9, 1'b0, 2 * N_TILES, lat, 1'b1);
+      // FETCH_TIMEOUT 1 always aborts, at the first request.
+      fetch_abort_run("timeout_1", 2, 4, all_tiles, 0, 1'b0, 1, 1, 1'b1);
+      fetch_abort_run("err_record0", 3, 5, all_tiles, 0, 1'b1, 0, lat, 1'b0);
+      fetch_abort_run("err_mid", 3, 5, all_tiles, 7, 1'b1, 0, 1, 1'b0);
+      fetch_abort_run("err_mid_timeout_on", 3, 5, some_tiles, 12, 1'b1, 4 * N_TILES, lat, 1'b0);
+      // ERR in the clock where the count would reach the limit: ERR only.
+      fetch_abort_run("err_at_expiry", 2, 4, all_tiles, 0, 1'b1, lat + 1, lat, 1'b0);
+      fetch_abort_run("err_before_expiry", 2, 4, all_tiles, 0, 1'b1, lat + 2, lat, 1'b0);
+      // The count reaches the limit a clock before ERR: timeout only.
+      fetch_abort_run("timeout_before_err", 2, 4, all_tiles, 0, 1'b1, lat, lat, 1'b1);
+    end
+
+    // 7. Pin reset: after a fetch-aborted run, and in the middle of a run with
+    //    the RW registers away from their reset values, every register reads
+    //    its reset value.
+    fetch_abort_run("err_before_reset", 3, 5, some_tiles, 6, 1'b1, 0, 1, 1'b0);
+    wr(REG_IRQ_EN, 32'h3);
+    wr(REG_DIAG_INDEX, 32'(N_TILES - 1));
+    wr(REG_SER_DIN, 32'hA5A5_5A5A);
+    pin_reset("reset_after_fetch_abort", 3);
+    check_reset_values("reset_after_fetch_abort");
+    begin
+      logic [31:0] stall_cycles;
+      int polls;
+      wr(REG_SER_CMD, 32'h2);  // wrapper reset: SER_CMD reads back its value
+      clocks(10);
+      program_run(32'h0000_C000, 3, 6, 1'b1, all_tiles, 1'b1);
+      wr(REG_PAT_BASE, 32'h0000_C000);
+      wr(REG_FETCH_TIMEOUT, 32'h0000_7FFF);
+      wr(REG_IRQ_EN, 32'h3);
+      wr(REG_SER_DIN, 32'h5A5A_A5A5);
+      wr(REG_WSC_SEL, 32'h1);
+      wr(REG_DIAG_INDEX, 32'h1);
+      flip_tile = 1;
+      flip_bits = TAM_W'(LANES);
+      flip_from = 0;
+      u_mem.latency_min = N_TILES;
+      u_mem.latency_max = 3 * N_TILES;
+      u_mem.stall_pct = 50;
+      start_run(32'h0000_C000, 3, 6, 1'b1, all_tiles);
+      wr(REG_CTRL, 32'h1 << CTRL_START);  // refused: START_BUSY
+      polls = 0;
+      do begin
+        clocks(N_TILES);
+        rd(REG_STALL_CYCLES, stall_cycles);
+        polls++;
+      end while ((stall_cycles == 0 || log_count < 3 * N_TILES) && polls < 200);
+      rd(REG_STATUS, data);
+      checks++;
+      if (!data[STATUS_RUN_BUSY]) fail_now("reset_mid_run: the run is not busy before the reset");
+      rd(REG_ERROR, data);
+      if (data == 32'h0) fail_now("reset_mid_run: no error bit before the reset");
+      rd(REG_FAIL_MAP0, data);
+      if (data != 32'h2) fail_now("reset_mid_run: tile 1 not failing before the reset");
+      if (stall_cycles == 0) fail_now("reset_mid_run: no lost slot before the reset");
+      rd(REG_WSC_SEL, data);
+      if (data != 32'h1) fail_now("reset_mid_run: WSC_SEL not external before the reset");
+      pin_reset("reset_mid_run", 2);
+      check_reset_values("reset_mid_run");
+      flip_tile = -1;
+      u_mem.latency_min = 1;
+      u_mem.latency_max = N_TILES - 2;
+      u_mem.stall_pct = 0;
+    end
+
+    // 8. A clean run after everything above.
     full_run("final", 32'h0000_6000, 2, 7, 1'b0, all_tiles, 1'b1, 1'b0);
     idle_checking = 1'b1;
     clocks(3 * N_TILES);

@@ -111,7 +111,8 @@ module tb_fetch #(
   int lost_slots = 0;
   int wait_left = 0;
   logic want_pop = 1'b0;
-  assign fetch_pop = want_pop & fetch_valid;
+  logic manual_pop = 1'b0;  // a single pop driven by the bench (consumer off)
+  assign fetch_pop = (want_pop | manual_pop) & fetch_valid;
 
   always @(posedge clk) begin
     if (run_start) begin
@@ -159,6 +160,7 @@ module tb_fetch #(
   bit monitor_on = 1'b0;
   bit after_stop = 1'b0;  // no request may be issued
   longint first_accept_edge = 0;
+  longint accept_edge_of[64];  // accept edge of each request of the run
   always @(posedge clk) begin
     if (rst_n && monitor_on) begin
       if (pat_cyc) begin
@@ -174,6 +176,7 @@ module tb_fetch #(
       if (pat_cyc && pat_stb && !pat_stall) begin
         checks++;
         if (accepted == 0) first_accept_edge = edge_no + 1;
+        if (accepted < 64) accept_edge_of[accepted] = edge_no + 1;
         if (accepted >= run_records)
           fail_now($sformatf(
                    "request %0d beyond the last record (%0d records)", accepted, run_records));
@@ -305,6 +308,162 @@ module tb_fetch #(
     clocks(2);
   endtask
 
+  // One pop of the FIFO head at the next edge, checked against the image.
+  task automatic pop_one(input string name);
+    @(negedge clk);
+    checks++;
+    if (fetch_valid !== 1'b1) begin
+      fail_now($sformatf("%s: no record to pop", name));
+    end else begin
+      if (fetch_rec !== u_mem.read_word(run_base + 32'(4 * popped)))
+        fail_now($sformatf(
+                 "%s: record %0d: got 0x%08h, expected 0x%08h",
+                 name,
+                 popped,
+                 fetch_rec,
+                 u_mem.read_word(
+                     run_base + 32'(4 * popped)
+                 )
+                 ));
+      manual_pop = 1'b1;
+      @(posedge clk);
+      popped++;
+      #1 manual_pop = 1'b0;
+    end
+  endtask
+
+  // ERR against the timeout. Record err_record answers ERR after exactly
+  // latency clocks (fixed latency, no STALL) with FETCH_TIMEOUT = limit.
+  // The request is presented and accepted in the clock ending at edge Acc
+  // with nothing else due before it, so the clocks ending at Acc .. Acc +
+  // latency - 1 are the clocks without a response and ERR is sampled at
+  // Acc + latency. latency < limit: ERR comes before or in the clock where
+  // the count would reach the limit, so only fetch_err_o, at Acc + latency
+  // + 1. latency >= limit: the count reaches the limit in the clock ending
+  // at Acc + limit - 1 first, so only fetch_timeout_o, at Acc + limit.
+  // Never both; the failing address is the ERR record's either way.
+  task automatic err_timeout_race(input int limit, input int latency, input int err_record);
+    string name;
+    logic [31:0] base, bad_addr;
+    longint acc;
+    bit expect_err;
+    int wait_clocks;
+    name = $sformatf("ERR/timeout race: limit %0d, latency %0d, record %0d", limit, latency,
+                     err_record);
+    base = 32'h0000_3000;
+    bad_addr = base + 32'(4 * err_record);
+    // Records before the ERR record answer after 1 clock (limit >= 2 then).
+    u_mem.latency_min = (err_record > 0) ? 1 : latency;
+    u_mem.latency_max = (err_record > 0) ? 1 : latency;
+    u_mem.stall_pct = 0;
+    u_mem.hang_en = 1'b0;
+    u_mem.err_en = 1'b1;
+    u_mem.err_addr = bad_addr;
+    strict = 1'b0;
+    fill_memory(base, 4 * 4);
+    start_run(base, 4, 4, 1'b0, limit);
+    consumer_on = 1'b0;
+    if (err_record > 0) begin
+      // err_record = PREFETCH_DEPTH: records 0 .. 3 fill the FIFO and CYC
+      // falls; one pop makes room for the ERR record alone, so its count
+      // starts from a CYC low clock.
+      wait_clocks = 0;
+      #1;
+      while (!(accepted == 4 && responded == 4 && pat_cyc === 1'b0) && wait_clocks < 200) begin
+        @(posedge clk);
+        #1;
+        wait_clocks++;
+      end
+      if (timeout_pulses != 0 || err_pulses != 0)
+        fail_now($sformatf("%s: error pulse before the ERR record", name));
+      if (accepted != 4 || pat_cyc !== 1'b0)
+        fail_now($sformatf("%s: FIFO did not fill and release CYC", name));
+      clocks(3);
+      u_mem.latency_min = latency;
+      u_mem.latency_max = latency;
+      for (int i = 0; i < err_record - 3; i++) pop_one(name);
+    end
+    expect_err  = (latency < limit);
+    wait_clocks = 0;
+    while (fetch_err !== 1'b1 && fetch_timeout !== 1'b1 && wait_clocks < limit + latency + 40) begin
+      @(posedge clk);
+      #1;
+      wait_clocks++;
+    end
+    clocks(4);
+    checks++;
+    acc = accept_edge_of[err_record];
+    if (accepted <= err_record) begin
+      fail_now($sformatf("%s: the ERR record was never requested", name));
+    end else if (expect_err) begin
+      if (err_pulses != 1 || timeout_pulses != 0)
+        fail_now($sformatf(
+                 "%s: %0d fetch_err_o and %0d fetch_timeout_o pulses, expected ERR only",
+                 name,
+                 err_pulses,
+                 timeout_pulses
+                 ));
+      else if (err_edge != acc + latency + 1)
+        fail_now(
+            $sformatf(
+            "%s: fetch_err_o sampled at edge %0d, expected %0d", name, err_edge, acc + latency + 1
+            ));
+    end else begin
+      if (timeout_pulses != 1 || err_pulses != 0)
+        fail_now($sformatf(
+                 "%s: %0d fetch_timeout_o and %0d fetch_err_o pulses, expected timeout only",
+                 name,
+                 timeout_pulses,
+                 err_pulses
+                 ));
+      else if (timeout_edge != acc + limit)
+        fail_now(
+            $sformatf(
+            "%s: fetch_timeout_o sampled at edge %0d, expected %0d", name, timeout_edge, acc + limit
+            ));
+    end
+    if (fail_addr !== bad_addr)
+      fail_now($sformatf("%s: failing address 0x%08h, expected 0x%08h", name, fail_addr, bad_addr));
+    if (pat_cyc !== 1'b0) fail_now($sformatf("%s: CYC high after the abort", name));
+    after_stop = 1'b1;
+    stop_run();
+    clocks(2);
+    if (err_pulses + timeout_pulses != 1) fail_now($sformatf("%s: pulses after the abort", name));
+    u_mem.err_en = 1'b0;
+  endtask
+
+  // Pin reset at a negative edge: asynchronous, so the outputs are at their
+  // reset values at once, through the reset and after it. FAIL_ADDR resets
+  // to 0 (the specification's register map).
+  // The caller calls it at a negative edge.
+  task automatic pin_reset(input string name, input int reset_clocks);
+    monitor_on = 1'b0;
+    consumer_on = 1'b0;
+    strict = 1'b0;
+    rst_n = 1'b0;
+    #1;
+    check_reset_outputs($sformatf("%s: in reset", name));
+    repeat (reset_clocks) @(posedge clk);
+    #1;
+    check_reset_outputs($sformatf("%s: in reset, %0d clocks on", name, reset_clocks));
+    @(negedge clk);
+    rst_n = 1'b1;
+    clocks(1);
+    #1;
+    check_reset_outputs($sformatf("%s: after reset", name));
+    clocks(4);
+    check_reset_outputs($sformatf("%s: 5 clocks after reset", name));
+  endtask
+
+  task automatic check_reset_outputs(input string name);
+    checks++;
+    if (fail_addr !== 32'h0)
+      fail_now($sformatf("%s: failing address 0x%08h, expected 0 (reset value)", name, fail_addr));
+    if (pat_cyc !== 1'b0 || pat_stb !== 1'b0) fail_now($sformatf("%s: CYC or STB high", name));
+    if (fetch_valid !== 1'b0) fail_now($sformatf("%s: FIFO not empty", name));
+    if (fetch_err !== 1'b0 || fetch_timeout !== 1'b0) fail_now($sformatf("%s: error pulse", name));
+  endtask
+
   initial begin : watchdog
     repeat (WATCHDOG_CYCLES) @(posedge clk);
     $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
@@ -315,15 +474,19 @@ module tb_fetch #(
     int unsigned seed;
     logic [31:0] addr;
     int err_record;
+    int race_limit;
     #1 rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     cfg <= '0;
     repeat (4) @(posedge clk);
+    #1;
+    check_reset_outputs("first reset");
     rst_n <= 1'b1;
     clocks(3);
     if (pat_cyc !== 1'b0 || fetch_valid !== 1'b0 || fetch_err !== 1'b0 || fetch_timeout !== 1'b0)
       fail_now("outputs not idle out of reset");
+    check_reset_outputs("out of the first reset");
 
     // 1. No lost slot at fixed latencies 1 .. N_TILES - 2 without STALL; the
     //    first request is accepted in the clock after the start pulse.
@@ -509,6 +672,64 @@ module tb_fetch #(
       fill_memory(32'h2000, 3 * 2);
       start_run(32'h2000, 3, 2, 1'b0, 0);
       finish_run($sformatf("run after stop %0d", run));
+    end
+
+    // 7. ERR against the timeout, around the clock where the count reaches
+    //    FETCH_TIMEOUT: exactly one of the two pulses, the one that comes
+    //    first (ERR in the expiry clock wins), at its edge.
+    for (int i = 0; i < 5; i++) begin
+      race_limit = (i < 3) ? i + 1 : (i == 3) ? 7 : N_TILES + 2;
+      for (int latency = race_limit - 2; latency <= race_limit + 1; latency++) begin
+        if (latency < 1) continue;
+        err_timeout_race(race_limit, latency, 0);
+        if (race_limit > 1) err_timeout_race(race_limit, latency, 4);
+      end
+    end
+    u_mem.latency_min = 1;
+    u_mem.latency_max = 1;
+
+    // 8. Pin reset: FAIL_ADDR reads 0 whatever it held, and a reset in the
+    //    middle of a fetch leaves the unit idle; the next run is correct.
+    u_mem.err_en = 1'b1;
+    u_mem.err_addr = 32'h0000_0A0C;
+    fill_memory(32'h0000_0A00, 3 * 4);
+    start_run(32'h0000_0A00, 3, 4, 1'b0, 0);
+    strict = 1'b0;
+    wait (fetch_err === 1'b1);
+    clocks(2);
+    checks++;
+    if (fail_addr !== 32'h0000_0A0C) fail_now("reset case: failing address not loaded by ERR");
+    after_stop = 1'b1;
+    stop_run();
+    u_mem.err_en = 1'b0;
+    @(negedge clk);
+    pin_reset("reset after ERR", 2);
+    for (int run = 0; run < 3; run++) begin
+      // A run in the middle of its fetch (requests outstanding, random
+      // latency and STALL, or a hung record) is reset.
+      u_mem.latency_min = 2;
+      u_mem.latency_max = 9;
+      u_mem.stall_pct = (run == 1) ? 40 : 0;
+      u_mem.hang_en = (run == 2);
+      u_mem.hang_addr = 32'h0000_1008;
+      fill_memory(32'h0000_1000, 8 * 6);
+      strict = 1'b0;
+      start_run(32'h0000_1000, 8, 6, 1'b0, 0);
+      clocks(5 + int'($urandom_range(3 * N_TILES)));
+      // Reset in a clock with CYC high and a request outstanding.
+      @(negedge clk);
+      while (!(pat_cyc === 1'b1 && accepted > responded)) @(negedge clk);
+      pin_reset($sformatf("reset in the middle of fetch %0d", run), 1 + run);
+      u_mem.hang_en = 1'b0;
+      u_mem.stall_pct = 0;
+      u_mem.latency_min = 1;
+      u_mem.latency_max = N_TILES - 2;
+      strict = 1'b1;
+      fill_memory(32'h0000_2000, 3 * 2);
+      start_run(32'h0000_2000, 3, 2, 1'b0, 0);
+      clocks(1);
+      if (fail_addr !== 32'h0) fail_now("failing address not 0 after a start");
+      finish_run($sformatf("run after reset %0d", run));
     end
 
     if (u_mem.violation_count != 0) fail_now("pattern memory saw protocol violations");
