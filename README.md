@@ -21,7 +21,7 @@ checker. The specification is `doc/spec.rst`.
 | `model/` | the reference model, Python 3 standard library, written from the specification |
 | `tests/` | the runner `run.py` and the test manifests `*.tests` |
 | `tests/cases/` | test inputs the project writes itself |
-| `tests/fixtures/` | test inputs taken from elsewhere |
+| `tests/fixtures/` | test inputs taken from elsewhere (none so far, so the folder is absent) |
 | `doc/` | the specification and the test plan (reStructuredText) |
 | `lint/` | Verilator and slang waivers, each with its reason |
 | `elab/` | the Yosys elaboration check |
