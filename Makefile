@@ -58,7 +58,10 @@ help:
 	@echo "               (TEST_ARGS='-k NAME --sim icarus -j N' narrows the run)"
 	@echo "make ci        lint, elab and test, closing with 'N passed, N failed'"
 	@echo "make clean     remove the lint, elab and test outputs under build/"
-	@echo "make coverage | formal | mutants | pnr   not yet available: they fail"
+	@echo "make pnr       OpenROAD flow (sky130hd, slow and fast corners) of the wrapper,"
+	@echo "               then the engine, in build/pnr/<top>/; needs FLOW_HOME and"
+	@echo "               PDK_ROOT; not part of make ci"
+	@echo "make coverage | formal | mutants   not yet available: they fail"
 
 lint: lint-verilator lint-slang lint-format lint-docs
 
@@ -103,5 +106,36 @@ ci:
 clean:
 	rm -rf build/sim build/run build/elab build/lint.log build/elab.log build/ci.log
 
-coverage formal mutants pnr:
+coverage formal mutants:
 	@echo "make $@: not yet available"; exit 1
+
+# Layout of each top from its flow/<top>/config.mk, in a work folder git
+# ignores; the wrapper first, as it takes minutes where the engine takes tens.
+# Each run starts from an empty folder: the flow does not rerun a step when
+# the settings or the constraints change. The flow is called as plain make, a
+# build of its own, so that make -n pnr only prints the recipe.
+# Sign-off is read from the flow's metrics: worst setup and hold slack over
+# both corners, and the router's DRC count after its last iteration.
+PNR_TOPS := wrapper engine
+PNR_CHECK := import json, sys; \
+  top, logs = sys.argv[1:3]; \
+  metrics = {**json.load(open(logs + "/5_2_route.json")), **json.load(open(logs + "/6_report.json"))}; \
+  setup, hold = metrics["finish__timing__setup__ws"], metrics["finish__timing__hold__ws"]; \
+  drc = metrics["detailedroute__route__drc_errors"]; \
+  print(f"pnr {top}: worst setup slack {setup:.3f} ns, worst hold slack {hold:.3f} ns, router DRC {drc}"); \
+  sys.exit(0 if setup >= 0 and hold >= 0 and drc == 0 else f"pnr {top}: FAILED sign-off")
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "make pnr: FLOW_HOME (the OpenROAD flow's flow folder) is not set"; exit 1; }
+	@test -n "$(PDK_ROOT)" || { echo "make pnr: PDK_ROOT (the folder holding sky130A) is not set"; exit 1; }
+	@failed=""; for top in $(PNR_TOPS); do \
+	  rm -rf build/pnr/$$top; mkdir -p build/pnr/$$top; start=$$SECONDS; \
+	  echo "pnr $$top: log build/pnr/$$top/flow.log"; \
+	  if (cd build/pnr/$$top && make --no-print-directory -f $(FLOW_HOME)/Makefile \
+	      DESIGN_CONFIG=$(CURDIR)/flow/$$top/config.mk NUM_CORES=$$(nproc)) > build/pnr/$$top/flow.log 2>&1; \
+	  then echo "pnr $$top: flow done in $$((SECONDS - start))s"; \
+	    $(PYTHON) -c '$(PNR_CHECK)' $$top build/pnr/$$top/logs/sky130hd/herd_tam_$$top/base \
+	      || failed="$$failed $$top"; \
+	  else tail -n 40 build/pnr/$$top/flow.log; echo "pnr $$top: flow FAILED"; failed="$$failed $$top"; fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "make pnr: FAILED:$$failed"; exit 1; fi; echo "make pnr: $(PNR_TOPS): pass"

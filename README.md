@@ -25,6 +25,7 @@ checker. The specification is `doc/spec.rst`.
 | `doc/` | the specification and the test plan (reStructuredText) |
 | `lint/` | Verilator and slang waivers, each with its reason |
 | `elab/` | the Yosys elaboration check |
+| `flow/` | OpenROAD flow settings and timing constraints of each top (`make pnr`) |
 | `.ci/` | the continuous-integration entry point |
 
 Everything a target produces goes to `build/`, which git ignores.
@@ -60,7 +61,8 @@ checks that every tool above is on PATH and then runs `make ci`.
 | `make test` | `python3 tests/run.py`: every test of `tests/*.tests` on both simulators; `TEST_ARGS` passes options (`-k NAME`, `--sim verilator`, `-j N`, `--list`) |
 | `make ci` | lint, elab and test in one run |
 | `make clean` | removes the outputs of the targets above |
-| `make coverage`, `make formal`, `make mutants`, `make pnr` | not yet available: each fails |
+| `make pnr` | OpenROAD flow of the wrapper, then the engine, at their default parameters, sky130hd, 50 MHz, slow and fast corners, in `build/pnr/<top>/`; needs `FLOW_HOME` and `PDK_ROOT`; fails on negative setup or hold slack or a router DRC violation; not part of `make ci` (about 2 minutes for the wrapper, 8 to 11 for the engine on 8 cores) |
+| `make coverage`, `make formal`, `make mutants` | not yet available: each fails |
 
 ## Tests
 
@@ -96,6 +98,7 @@ The requirements' targets and what `make test` measured on the latest run
 | no lost slot while read latency <= N_TILES - 2 | 0 stall cycles | 0 at latency 1, 14 and with random STALL inside the bound, N_TILES = 16 (`top_runtime`); 0 at latency 2, N_TILES = 4 (`top_corner_n4`); beyond the bound (latency 24 at 16 tiles, 12 at 4 tiles) the stalls are counted and the run time grows by exactly that count |
 | inward run time | N_TILES x PAT_COUNT x (L + 1) + C, C = N_TILES + TAM_LATENCY + 3 (specification, Timing) | equal to the clock at every latency within the bound, START accept to end, and RUN_CYCLES equal (`top_runtime`, `top_corner_n4`, `top_corner_w3`, `engine_seq`) |
 | seeded tile faults reported on the right tile, pattern, beat and mask | >= 95 % of 200 | 100.0 % (200 of 200) at N_TILES = 16, TAM_W = 8 (`top_campaign`) and at N_TILES = 4, TAM_W = 3 (`top_campaign_w3`) |
+| 50 MHz on sky130hd, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | `make pnr`: wrapper setup +9.80 ns (slow) / +11.27 ns (fast), hold +0.24 / +0.11 ns; engine setup +9.16 / +11.42 ns, hold +0.51 / +0.14 ns; both routed, 0 DRC |
 | stuck or swapped cascade wire located to the right tile pair | every one | 18 of 18 at N_TILES = 16, TAM_W = 8 (`top_outward`); 12 of 12 at N_TILES = 4, TAM_W = 3 (`top_outward_w3`) |
 
 ## Known issues
@@ -119,9 +122,12 @@ marked `xfail`. What is not built, not run or not covered:
   never drives them and no test checks them.
 - Fail-count saturation is checked in the checker's unit test only
   (`engine_checker_n4_sat`); the top-level tests never reach it.
-- `make coverage`, `make formal`, `make mutants` and `make pnr` are not
-  built yet and fail when called. No layout or static timing has been run:
-  the 50 MHz target on sky130hd is not yet measured.
+- `make coverage`, `make formal` and `make mutants` are not built yet and
+  fail when called.
+- `make pnr` has been run at the default parameters only (engine at
+  N_TILES = 16, not 64). The synthesized netlists have not been simulated
+  (one top-level test, and leaving reset from X in Icarus), and no DRC or LVS
+  beyond the router's own check has been run.
 - A one-off probe applied 24 one-line faults to copies of the RTL and ran
   the Verilator suite: 18 were caught; 3 survivors were argued equivalent (an
   unread reset value, a redundant fetch flag, a compare gated again
