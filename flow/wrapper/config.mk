@@ -1,40 +1,14 @@
 # OpenROAD flow settings for herd_tam_wrapper on sky130hd at its default
-# parameters (TAM_W 8, IN_W 8, OUT_W 8), timed at the slow and fast corners.
+# parameters (TAM_W 8, IN_W 8, OUT_W 8), timed at the slow and fast corners;
+# the shared settings are in flow/common.mk.
 # Run from a folder outside the repository (make pnr does so, in build/pnr/).
 export DESIGN_NAME     = herd_tam_wrapper
 export DESIGN_NICKNAME = herd_tam_wrapper
-export PLATFORM        = sky130hd
-
-# Paths are taken from this file's place in the repository, never from the
-# machine: DESIGN_CONFIG is the absolute path given on the command line.
-HERD_TAM_FLOW_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
-HERD_TAM_ROOT     := $(abspath $(HERD_TAM_FLOW_DIR)/../..)
-
-# The sources are the top's file list, package first; its '//' comments and
-# blank lines are dropped.
-export SYNTH_HDL_FRONTEND = slang
-export VERILOG_FILES = $(addprefix $(HERD_TAM_ROOT)/,$(shell sed -e 's://.*::' \
-  -e 's:#.*::' $(HERD_TAM_ROOT)/rtl/wrapper.f))
-export VERILOG_INCLUDE_DIRS = $(HERD_TAM_ROOT)/rtl
-export SDC_FILE = $(HERD_TAM_FLOW_DIR)/constraint.sdc
-
-# Without -noabc the flow's abc maps adders on sky130hd to slow ripple chains.
-export SYNTH_ARGS = -noabc
-
-# The platform ships the typical library only; sign-off is at the kit's slow
-# (ss, 100 C, 1.60 V) and fast (ff, -40 C, 1.95 V) corners.
-HERD_TAM_LIB_DIR := $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
-export CORNERS        = slow fast
-export SLOW_LIB_FILES = $(HERD_TAM_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib
-export FAST_LIB_FILES = $(HERD_TAM_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib
+HERD_TAM_FLIST := wrapper.f
 
 # A few hundred cells: the area is set by the power grid, which stops
 # (PDN-0185) on a core under about 30 um, and by about 90 pins on the edges.
 export DIE_AREA  = 0 0 100 100
 export CORE_AREA = 10 10 90 90
 
-# Repair every failing path, not only the worst ones, and repair hold to
-# 0.1 ns above the limit, a guard for the gap between the flow's extraction
-# and the silicon at the fast corner.
-export TNS_END_PERCENT   = 100
-export HOLD_SLACK_MARGIN = 0.1
+include $(dir $(DESIGN_CONFIG))../common.mk
