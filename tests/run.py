@@ -17,6 +17,9 @@ import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
+# Build and run folders live under OUT (--out), so that runs in parallel
+# checkouts of the same tree can keep apart.
+OUT = REPO / "build"
 EXPECTED_MANIFESTS = ("unit_wrapper.tests", "unit_engine.tests", "top.tests")
 KEYS = ("name", "top", "src", "vsrc", "param", "plus", "sims", "pre",
         "timeout", "xfail")
@@ -181,7 +184,7 @@ class Build:
         self.sim, self.top, self.params = sim, test["top"], test["param"]
         self.sources = test["src"] + (test["vsrc"] if sim == "verilator" else [])
         key = repr((sim, self.top, self.sources, self.params)).encode()
-        self.dir = (REPO / "build" / "sim" / sim /
+        self.dir = (OUT / "sim" / sim /
                     f"{self.top}_{hashlib.sha1(key).hexdigest()[:10]}")
         self.ok, self.seconds, self.error = False, 0.0, ""
 
@@ -227,12 +230,12 @@ def run_test(test, sim, build):
     except Exception as err:  # pylint: disable=broad-except
         return {"test": test, "sim": sim, "ok": False, "seconds": 0.0,
                 "reason": f"runner error: {err!r}", "figures": [],
-                "log": Path("build") / "run" / sim / test["name"] / "log.txt"}
+                "log": OUT / "run" / sim / test["name"] / "log.txt"}
 
 
 def run_one(test, sim, build):
     """Pre command and simulation of one test; returns a result dict."""
-    rundir = REPO / "build" / "run" / sim / test["name"]
+    rundir = OUT / "run" / sim / test["name"]
     shutil.rmtree(rundir, ignore_errors=True)
     rundir.mkdir(parents=True)
     log_path = rundir / "log.txt"
@@ -284,7 +287,7 @@ def run_one(test, sim, build):
                    .splitlines() if l.startswith("FIGURE:")]
     return {"test": test, "sim": sim, "ok": not reason, "reason": reason,
             "seconds": seconds, "figures": figures,
-            "log": log_path.relative_to(REPO)}
+            "log": log_path.relative_to(REPO) if log_path.is_relative_to(REPO) else log_path}
 
 
 def main():
@@ -298,7 +301,11 @@ def main():
                         help="checks passed elsewhere, added to the closing line")
     parser.add_argument("--extra-fail", type=int, default=0,
                         help="checks failed elsewhere, added to the closing line")
+    parser.add_argument("--out", default="build",
+                        help="folder for builds and runs (default: build)")
     args = parser.parse_args()
+    global OUT  # pylint: disable=global-statement
+    OUT = (REPO / args.out).resolve()
     jobs = max(1, args.j)
 
     tests, errors, notes = read_manifests()
