@@ -4,20 +4,22 @@ SHELL := bash
 PYTHON ?= python3
 TEST_ARGS ?=
 
-ENGINE_F := rtl/engine.f
-WRAPPER_F := rtl/wrapper.f
-ENGINE_TOP := herd_tam_engine
-WRAPPER_TOP := herd_tam_wrapper
-
-# Parameter sets: "default", or N=V separated by commas. The odd wrapper set
-# has one excluded bit on each side and segments of unequal length.
-ENGINE_LINT_SETS := default N_TILES=4,TAM_LATENCY=3 N_TILES=64 \
+# Tops: each has a module, a file list and parameter sets ("default", or N=V
+# separated by commas) for lint and elab. A companion block adds itself here.
+TOPS := engine wrapper
+engine_TOP := herd_tam_engine
+engine_F := rtl/engine.f
+engine_LINT_SETS := default N_TILES=4,TAM_LATENCY=3 N_TILES=64 \
   N_TILES=5,TAM_W=3,CHAIN_LEN=15,TAM_LATENCY=1
-WRAPPER_LINT_SETS := default \
+engine_ELAB_SETS := default N_TILES=4 N_TILES=64
+# The odd wrapper set has one excluded bit on each side and segments of
+# unequal length.
+wrapper_TOP := herd_tam_wrapper
+wrapper_F := rtl/wrapper.f
+wrapper_LINT_SETS := default \
   TAM_W=3,IN_W=7,OUT_W=5,IN_EXCLUDE=7'h08,OUT_EXCLUDE=5'h02,IN_SAFE=7'h05,OUT_SAFE=5'h11 \
   TAM_W=1,IN_W=1,OUT_W=1
-ENGINE_ELAB_SETS := default N_TILES=4 N_TILES=64
-WRAPPER_ELAB_SETS := $(WRAPPER_LINT_SETS)
+wrapper_ELAB_SETS := $(wrapper_LINT_SETS)
 
 SV_FILES = $(shell find rtl sva tb -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 # Test-plan sections are parsed through doc/testplan.rst, which includes them.
@@ -66,12 +68,10 @@ help:
 lint: lint-verilator lint-slang lint-format lint-docs
 
 lint-verilator:
-	$(foreach s,$(ENGINE_LINT_SETS),$(VERILATOR_LINT) -f $(ENGINE_F) --top-module $(ENGINE_TOP) $(foreach p,$(call params,$(s)),"-G$(p)")$(nl))
-	$(foreach s,$(WRAPPER_LINT_SETS),$(VERILATOR_LINT) -f $(WRAPPER_F) --top-module $(WRAPPER_TOP) $(foreach p,$(call params,$(s)),"-G$(p)")$(nl))
+	$(foreach t,$(TOPS),$(foreach s,$($(t)_LINT_SETS),$(VERILATOR_LINT) -f $($(t)_F) --top-module $($(t)_TOP) $(foreach p,$(call params,$(s)),"-G$(p)")$(nl)))
 
 lint-slang:
-	$(foreach s,$(ENGINE_LINT_SETS),$(SLANG_LINT) -f $(ENGINE_F) --top $(ENGINE_TOP) $(foreach p,$(call params,$(s)),-G "$(p)")$(nl))
-	$(foreach s,$(WRAPPER_LINT_SETS),$(SLANG_LINT) -f $(WRAPPER_F) --top $(WRAPPER_TOP) $(foreach p,$(call params,$(s)),-G "$(p)")$(nl))
+	$(foreach t,$(TOPS),$(foreach s,$($(t)_LINT_SETS),$(SLANG_LINT) -f $($(t)_F) --top $($(t)_TOP) $(foreach p,$(call params,$(s)),-G "$(p)")$(nl)))
 
 lint-format:
 	@files="$(SV_FILES)"; bad=""; \
@@ -85,8 +85,7 @@ lint-docs:
 
 elab:
 	@mkdir -p build/elab
-	@$(foreach s,$(ENGINE_ELAB_SETS),$(call elab_one,$(ENGINE_TOP),$(ENGINE_F),engine_$(call tag,$(s)),$(s))$(nl))
-	@$(foreach s,$(WRAPPER_ELAB_SETS),$(call elab_one,$(WRAPPER_TOP),$(WRAPPER_F),wrapper_$(call tag,$(s)),$(s))$(nl))
+	@$(foreach t,$(TOPS),$(foreach s,$($(t)_ELAB_SETS),$(call elab_one,$($(t)_TOP),$($(t)_F),$(t)_$(call tag,$(s)),$(s))$(nl)))
 
 test:
 	$(PYTHON) tests/run.py $(TEST_ARGS)
@@ -106,7 +105,13 @@ ci:
 clean:
 	rm -rf build/sim build/run build/elab build/lint.log build/elab.log build/ci.log
 
-coverage formal mutants:
+coverage:
+	@echo "make $@: not yet available"; exit 1
+
+formal:
+	@echo "make $@: not yet available"; exit 1
+
+mutants:
 	@echo "make $@: not yet available"; exit 1
 
 # Layout of each top from its flow/<top>/config.mk, in a work folder git
@@ -116,7 +121,7 @@ coverage formal mutants:
 # build of its own, so that make -n pnr only prints the recipe.
 # Sign-off is read from the flow's metrics: worst setup and hold slack over
 # both corners, and the router's DRC count after its last iteration.
-PNR_TOPS := wrapper engine
+PNR_TOPS ?= wrapper engine engine64
 PNR_CHECK := import json, sys; \
   top, logs = sys.argv[1:3]; \
   metrics = {**json.load(open(logs + "/5_2_route.json")), **json.load(open(logs + "/6_report.json"))}; \
