@@ -231,22 +231,21 @@ The WIR is 4 bits. Opcodes are this project's own.
 
 Opcodes 0x4 to 0x7 are held for the later companions (memory BIST, pattern
 source, response compactor, health monitor); until they exist they decode as
-BYPASS, like 0x8 to 0xE.
+BYPASS, like 0x8 to 0xE. The table gives each instruction once in force; a
+change between INTEST, EXTEST and ISOLATE passes one intermediate clock first
+(next section).
 
 WIR and the glitch-free mode change
 -----------------------------------
 
 The WIR has a 4-bit shift stage and an update stage. The update stage holds
-the raw opcode, the one-hot mode (``wir_mode_t``) and the decoded path selects
-(``wrp_ctrl_t``), all flops, all loaded at one edge. Every mux that drives a
-wrapper output, a core input or a core control is selected by ``wrp_ctrl_t``
-flops only, never by a decode of the opcode and never by an OR of two flops,
-so every select changes once, at the UpdateWR edge, and shifting the WIR never
-touches the mode. (Muxes that only feed flop D inputs, such as a segment head
-choosing WSI or WPI, may use the strobes.) A boundary cell's output mux has two
-select flops (safe value, then cell or update stage); where an instruction
-change flips both at the same edge, the third input can show for the skew
-between the two flops.
+the opcode register (the raw opcode of the last UpdateWR or WRSTN: the target
+instruction), the one-hot mode (``wir_mode_t``: the five instructions and
+``transit``) and the path selects (``wrp_ctrl_t``), all flops. Every mux that
+drives a wrapper output, a core input or a core control is selected by
+``wrp_ctrl_t`` flops directly, never by a decode of the opcode, and shifting
+the WIR never touches the mode. (Muxes that only feed flop D inputs, such as a
+segment head choosing WSI or WPI, may use the strobes.)
 
 .. list-table:: WIR actions (``wsc_i`` sampled at the rising edge; first match wins)
    :header-rows: 1
@@ -255,18 +254,167 @@ between the two flops.
    * - condition
      - action
    * - ``wrstn`` = 0
-     - shift stage and update stage to NORMAL; WBR update stages to safe values
+     - shift stage and opcode register to NORMAL (the selects follow by the
+       step rule below); WBR update stages to safe values
    * - ``select_wir`` and ``capture_wr``
-     - shift stage loads the raw opcode of the update stage
+     - shift stage loads the opcode register
    * - ``select_wir`` and ``shift_wr``
      - shift stage shifts right: ``wsi_i`` enters bit 3, bit 0 leaves on ``wso_o``
    * - ``select_wir`` and ``update_wr``
-     - update stage, mode and selects load from the shift stage
+     - opcode register loads the shift stage; the mode change starts (below)
+
+.. list-table:: Path selects (``wrp_ctrl_t``), one flop each
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - select
+     - set in
+     - drives
+   * - ``out_safe`` (OS), ``out_update`` (OU)
+     - INTEST, ISOLATE; EXTEST
+     - tile-output mux of every output cell: OS ? safe value : OU ? update
+       stage : core output
+   * - ``in_safe`` (IS), ``in_cell`` (IC)
+     - EXTEST, ISOLATE; INTEST
+     - core-input mux of every input cell: IS ? safe value : IC ? input cell
+       shift stage : tile input
+   * - ``clk_free``
+     - NORMAL, BYPASS, ISOLATE
+     - core clock enable held high
+   * - ``core_test``
+     - INTEST
+     - core clock and scan enable follow WPC; core chain s inside segment s
+   * - ``dr_wbr``
+     - EXTEST
+     - serial data register (WSO with ``select_wir`` low) is the WBR, else WBY
+   * - ``wpp_wbr``, ``wpp_bypass``
+     - INTEST, EXTEST; BYPASS
+     - WPO is the WBR segment tails, the bypass register, or 0 (neither set)
+
+Mode change. Every functional mux sees at most one of its two select flops
+change per edge. Where an instruction change would flip both selects of one
+mux, it takes two edges: E1, the UpdateWR edge, and E2 = E1 + 1. That mux has
+both selects set in the clock between (the intermediate clock), so it passes
+its old source up to E1, the safe value from E1 to E2 and its new source from
+E2 (break before make: safe set at the first edge, cleared at the last). Every
+other change, including every change to or from safe alone, is complete at
+E1. NORMAL and BYPASS (and every undefined opcode) have the same functional
+selects.
+
+.. list-table:: Functional select changes (+ set, - cleared; "a ; b" is a at E1, b at E2)
+   :header-rows: 1
+   :stub-columns: 1
+   :widths: 20 20 20 20 20
+
+   * - from \\ to
+     - NORMAL, BYPASS
+     - INTEST
+     - EXTEST
+     - ISOLATE
+   * - NORMAL, BYPASS
+     - none
+     - +OS +IC
+     - +OU +IS
+     - +OS +IS
+   * - INTEST
+     - -OS -IC
+     - none
+     - +OU +IS ; -OS -IC
+     - +IS ; -IC
+   * - EXTEST
+     - -OU -IS
+     - +OS +IC ; -OU -IS
+     - none
+     - +OS ; -OU
+   * - ISOLATE
+     - -OS -IS
+     - +IC ; -IS
+     - +OU ; -OS
+     - none
+
+In a one-edge change the mode and the other selects (``clk_free``,
+``core_test``, ``dr_wbr``, ``wpp_wbr``, ``wpp_bypass``) take the new values at
+E1. In a two-edge change they are all 0 in the intermediate clock (the old
+instruction's cleared at E1, the new one's set at E2) and the mode is
+``transit``:
+
+.. list-table:: Clocks around a change from instruction A to B (E1: UpdateWR edge)
+   :header-rows: 1
+   :widths: 28 18 30 24
+
+   * - in the clock
+     - ending at E1 or earlier
+     - intermediate (E1 to E2, two-edge changes only)
+     - after the change
+   * - opcode read by CaptureWR
+     - A
+     - B
+     - B
+   * - tile outputs, core inputs
+     - A's sources
+     - safe on a mux with both selects set, the common source of A and B on
+       the other
+     - B's sources
+   * - core clock enable, scan enable
+     - A's
+     - 0, 0
+     - B's
+   * - WPO; WSO with ``select_wir`` low
+     - A's
+     - 0; WBY
+     - B's
+   * - WPC strobes, WSC data-register strobes
+     - act under A
+     - ignored: no WBR cell, WBY or bypass register moves
+     - act under B
+   * - WIR strobes (``select_wir`` high)
+     - act
+     - act (a second UpdateWR: below)
+     - act
+
+A CaptureWR in the UpdateWR clock wins and no update happens, so CaptureWR
+reads A up to E1 and B from the clock after E1.
+
+Step rule. The table above follows from one rule applied at every edge, which
+also defines a second UpdateWR or WRSTN in the intermediate clock. At each
+edge the opcode register first takes WRSTN (NORMAL) or UpdateWR; then each
+functional select pair moves one step toward the pair of the opcode
+register's instruction (the target):
+
+.. list-table:: One step of a select pair (safe select, other select)
+   :header-rows: 1
+   :widths: 50 50
+
+   * - pair before the edge, against the target pair
+     - pair after the edge
+   * - equal, or different in one select
+     - the target pair
+   * - different in both, safe select clear
+     - safe select set, other select unchanged
+   * - different in both, safe select set
+     - safe select still set, other select the target's
+
+If both pairs equal the target's after the edge, the mode and the other
+selects are the target's; otherwise the mode is ``transit`` and the other
+selects are 0. A pair is always within two steps of any target, so the
+wrapper is settled at the last UpdateWR or WRSTN edge or at the edge after it.
+A second UpdateWR in the intermediate clock loads the same opcode again (the
+shift stage cannot change in that one clock) and changes nothing: the change
+ends at E2. WRSTN low in the intermediate clock (it wins over UpdateWR) makes
+NORMAL the target at E2; the selects continue from their intermediate values
+and the wrapper is NORMAL at E3. Example, EXTEST to INTEST with WRSTN low in
+the intermediate clock: E1 +OS +IC; E2 -OU -IC (both muxes safe, mode
+``transit``); E3 -OS -IS, NORMAL. Without a pending change one WRSTN clock
+gives NORMAL at its edge, since every instruction is one step from NORMAL;
+WRSTN held low for two clocks, as the engine drives it, gives NORMAL in every
+case. ``rst_n`` sets NORMAL asynchronously, at once, in any state (also from
+an intermediate clock, where it may clear both selects of a mux together).
 
 Opcodes are shifted in least significant bit first. ``wso_o`` is shift-stage
 bit 0 while ``select_wir`` is high; otherwise it is the tail of the selected
 data register (WBY, or the WBR in EXTEST). Capture, shift and update of a data
-register happen when ``select_wir`` is low, with the same priority.
+register happen when ``select_wir`` is low and ``wrstn`` high, with the same
+priority (see the strobe priority table).
 
 WBY is one flop: it captures 0 on CaptureWR and takes ``wsi_i`` on ShiftWR.
 
@@ -318,16 +466,59 @@ length is ``n_in + n_out``. The parallel bypass register (BYPASS) is
 the register.
 
 A WPC strobe acts only in INTEST, EXTEST (WBR) and BYPASS (bypass register);
-in NORMAL and ISOLATE it is ignored and ``wpo_o`` is 0. The core clock enable
-is ``clk_free | (core_test & (wpc.shift | wpc.capture))``; scan enable is
-``core_test & !wpc.capture``. Both are synchronous enables on ``clk``.
+in NORMAL, ISOLATE and an intermediate clock it is ignored and ``wpo_o`` is 0.
+The core clock enable is ``clk_free | (core_test & (wpc.shift | wpc.capture))``;
+scan enable is ``core_test & !wpc.capture``. Both are synchronous enables on
+``clk``, and both are 0 in an intermediate clock.
+
+.. list-table:: Strobes in one clock (per register, first match wins)
+   :header-rows: 1
+   :widths: 16 46 22 16
+
+   * - instruction
+     - WBR
+     - WBY
+     - bypass register
+   * - NORMAL, ISOLATE
+     - (none)
+     - CaptureWR (takes 0), ShiftWR (takes ``wsi_i``)
+     - (none)
+   * - BYPASS
+     - (none)
+     - as in NORMAL
+     - WPC shift (takes ``wpi_i``), whatever WPC capture and update do
+   * - INTEST
+     - WPC capture, WPC shift; WPC update does nothing
+     - as in NORMAL
+     - (none)
+   * - EXTEST
+     - both ports merged: capture (CaptureWR or WPC capture), then shift
+       (ShiftWR or WPC shift), then update (UpdateWR or WPC update); a shift
+       with ShiftWR runs on the serial path, even with a WPC shift in the
+       same clock; a WPC shift alone runs on the parallel path
+     - (none)
+     - (none)
+   * - intermediate clock
+     - (none)
+     - (none)
+     - (none)
+
+WSC strobes here are data-register strobes (``select_wir`` low, ``wrstn``
+high), already reduced by their own priority (CaptureWR, ShiftWR, UpdateWR).
+WPC strobes ignore ``select_wir`` and ``wrstn``: in a clock with ``wrstn`` low
+they act under the instruction in force in that clock, except that the update
+stages take their safe values (WRSTN beats an update). Strobes in the
+UpdateWR clock act under the old instruction. In INTEST the core clock enable
+is high in a clock with WPC shift or WPC capture; with both, the cells capture
+and the core takes its functional clock (scan enable low).
 
 Excluded bits connect ``chip_wrp_func_i[i]`` to ``wrp_core_func_o[i]`` and
 ``core_wrp_func_i[i]`` to ``wrp_chip_func_o[i]`` with no cell and no mux.
 
 Reset: ``rst_n`` (through the synchroniser) resets every wrapper flop, the
-mode to NORMAL and the update stages to their safe values. WRSTN low does the
-same synchronously for the WIR and the update stages.
+mode to NORMAL and the update stages to their safe values. WRSTN low returns
+the WIR to NORMAL synchronously by the step rule (previous section) and loads
+the update stages with their safe values at its edge.
 
 The TAM
 =======
@@ -563,8 +754,8 @@ Units
    * - ``herd_tam_fifo``
      - show-ahead FIFO of flops (depth, width parameters)
    * - ``herd_tam_seq``
-     - run state, prefill, slot/beat/pattern counters, stall, abort, end,
-       run and stall counters
+     - run state, prefill, slot/beat/pattern counters, stall, abort, stop
+       on fail, end, run and stall counters
    * - ``herd_tam_tam_port``
      - WPI and WPC drive flops, WPO N:1 mux, ``TAM_LATENCY`` alignment
    * - ``herd_tam_checker``
@@ -639,15 +830,23 @@ sampled by that edge.
    * - ``seq_run_busy``
      - seq -> regs, checker
      - flop, high from edge E0 + 1 to the end edge
-   * - ``seq_run_end``, ``seq_run_aborted``, ``seq_abort_cause``
+   * - ``seq_run_end``, ``seq_run_aborted``, ``seq_abort_cause``,
+       ``seq_run_stopped``
      - seq -> regs, checker
      - pulse in the clock ending at the end edge, with the run's outcome
+       (aborted and stopped are flops set at the abort or stop edge, cleared
+       by the start pulse, never both 1)
+   * - ``chk_seq_fail``
+     - checker -> seq
+     - combinational: the compare in this clock has a failing bit (a valid
+       active shift slot sampled at ``I+1+TL``); the sequencer stops on it
+       at the edge ending this clock when STOP_ON_FAIL is latched
    * - ``seq_run_cycles``, ``seq_stall_cycles``
      - seq -> regs
      - counters (see Timing)
    * - ``chk_*_map``
      - checker -> regs
-     - active, fail, abort, done maps, ``N_TILES`` flops each
+     - active, fail, abort, done, stop maps, ``N_TILES`` flops each
    * - ``regs_diag_index``, ``chk_diag_ctx``
      - regs <-> checker
      - diagnosis window (see Registers)
@@ -702,6 +901,9 @@ RUN_END, the done map and the DONE interrupt status are set:
      - ``N_TILES + TAM_LATENCY + 3``
    * - with stalls
      - the above plus STALL_CYCLES
+   * - run stopped on a fail
+     - ``N_TILES + k + 2 * TAM_LATENCY + 5`` (plus STALL_CYCLES), k the
+       failing slot's index (see Stop on fail below)
 
 RUN_CYCLES holds the number of edges after E0 up to and including the end
 edge (it saturates at 2^32 - 1). No lost slot happens while the read latency,
@@ -721,6 +923,42 @@ that comes after the run's last slot has issued is ignored: the run completes. N
 later, in-flight slots drain, and the run ends at edge ``Ax + TAM_LATENCY + 2``
 with the abort map set to the active map. An abort while idle does nothing.
 
+Stop on fail (RUN_MODE.STOP_ON_FAIL). Let ``If`` be the issue edge of the
+run's first failing slot (the first issued slot of an active tile whose
+compare has a failing bit). Its fail bits are registered at the compare edge
+``F = If + 2 + TAM_LATENCY``, and the stop is taken at that same edge, S = F:
+the checker's compare result reaches the issue stage in the clock ending at F.
+Like an abort, no slot issues at S or later; the slots issued before S
+(issued at ``If + 1`` to ``If + 1 + TAM_LATENCY``, fewer if a stall falls
+between) drain and are compared and written as usual, so they can add failing
+tiles and count in every context. The run ends at the stop end edge
+
+::
+
+   Es = S + TAM_LATENCY + 2 = If + 2 * TAM_LATENCY + 4
+
+with the stop map set to the active map (every active tile reads failed or
+stopped, none passed; see The checker). With no stall before the failing slot,
+``If = I0 + k``, where ``k = N_TILES * (Lp * p + b) + t`` counts the slots
+before it (pattern p, beat b, tile t, ``Lp`` = L + 1 inward, L + 2 outward),
+so RUN_CYCLES = ``N_TILES + k + 2 * TAM_LATENCY + 5``; stalls before S add
+STALL_CYCLES. The stop is taken only while the issue stage still has slots to
+issue (S <= the edge at which the run's last slot would issue, which is then
+not issued); a failing compare at a later edge (the failing slot is one of
+the run's last ``TAM_LATENCY + 2`` slots) is not a stop: the run completes at
+its normal end edge as if the bit were 0. An abort request in the clock ending
+at S wins over the stop (the run is aborted); one that comes after S is
+ignored like an abort after the last slot, and the run ends stopped. A run
+with no failing compare takes exactly the normal run time. The fetch stops as
+for a software abort: the sequencer's fetch stop pulse is registered at S,
+so CYC is high at most in the clock ending at S + 1 and low from the clock
+ending at S + 2 on, no request is accepted after S + 1, the FIFO is emptied
+and later ACK and ERR are ignored; an ERR sampled at S, or a timeout
+expiring in the clock ending at S, still sets its error bit. A stop is
+neither an abort nor an error: STATUS.STOPPED reads 1, ABORTED 0, ABORT_CAUSE
+0; RUN_END, IRQ_STATUS.DONE, RUN_CYCLES, STALL_CYCLES and the control-slave
+stall after the end edge behave as for a normal end.
+
 The checker
 ===========
 
@@ -739,22 +977,42 @@ The checker
 - Context read: the RAM read address is the slot's tile in the clock ending
   at ``I+2+TL``; a tile whose valid bit is 0 reads as an all-zero context.
 - Merge (combinational, written at ``I+3+TL`` for every valid active shift
-  slot, which also sets the tile's valid bit): when ``fail`` is not zero,
-  ``fail_count`` increments (saturating at 0xFFFF), ``fail_union |= fail``,
-  and if ``fail`` was 0 the first-fail fields take the slot's pattern, beat
-  and ``fail`` and ``fail`` becomes 1. The fail map bit of the tile is set at
-  the same edge.
+  slot, which also sets the tile's valid bit). With ``old`` the context read
+  and ``skip`` the FAIL_SKIP value latched at START, when ``fail`` is not
+  zero: ``fail_count`` increments (saturating at 0xFFFF), ``fail_union |=
+  fail``, the sticky ``fail`` bit becomes 1, and if ``old.first_valid`` is 0
+  and ``old.fail_count == skip`` the first-fail fields take the slot's
+  pattern, beat and ``fail`` and ``first_valid`` becomes 1. The fail map bit
+  of the tile is set at the same edge.
+- Stop request: in the clock ending at ``I+2+TL`` the compare's OR of ``fail``
+  goes to the sequencer (``chk_seq_fail``), which takes a stop on fail at
+  that edge (see Timing).
+
+Fail walk. The n-th failing compare of a tile (n = 1, 2, ...) sees
+``old.fail_count = min(n - 1, 0xFFFF)``, so the first-fail fields record the
+(FAIL_SKIP + 1)-th failing compare of the tile, in issue order, and
+``first_valid`` says that there was one; ``first_valid`` makes the record
+unique where the count saturates (FAIL_SKIP = 0xFFFF). With FAIL_SKIP = 0
+the fields are those of the first fail and ``first_valid`` equals ``fail``.
+A tile with FAIL_SKIP or fewer failing compares reads ``fail`` = 1 (if it has
+any), ``first_valid`` = 0 and zero first-fail fields. Software lists every
+fail of a tile by rerunning the same pattern set with FAIL_SKIP = 0, 1, 2,
+... until ``first_valid`` reads 0 (or ``fail_count`` fails are listed).
+Sticky fail, count, union and the fail map do not depend on FAIL_SKIP.
 
 No slot hazard. A tile's context is read at ``I+2+TL`` and written one edge
-later. Its next visit issues no earlier than ``I + N_TILES`` and reads no
-earlier than ``I + N_TILES + 2 + TL``, which is ``N_TILES - 1 >= 3`` edges
-after the write for every legal ``N_TILES`` (>= 4) and ``TAM_LATENCY``
-(the latency shifts read and write alike). Stalls only lengthen the gap. So no
-read can meet a pending write of the same tile and no forwarding is needed;
-a bound assertion checks that no read address equals the address of the slot
-in the merge stage.
+later; the merge, FAIL_SKIP compare included, is combinational in the clock
+between, so there is one update a clock. The tile's next visit issues no
+earlier than ``I + N_TILES`` and reads no earlier than
+``I + N_TILES + 2 + TL``, which is ``N_TILES - 1 >= 3`` edges after the write
+for every legal ``N_TILES`` (>= 4) and ``TAM_LATENCY`` (the latency shifts
+read and write alike). Stalls only lengthen the gap, and a stop or an abort
+only removes later slots. So no read can meet a pending write of the same
+tile and no forwarding is needed. A bound assertion keeps a pending-write
+bit per tile (set when a slot that will write the tile is read, cleared by
+its write) and fails on a pipeline read of a tile whose bit is set.
 
-Context (``ctx_t``, 61 bits a tile, 3,904 bits at 64 tiles, in flops behind
+Context (``ctx_t``, 62 bits a tile, 3,968 bits at 64 tiles, in flops behind
 ``herd_tam_ctx_ram``). START clears every context in one clock by clearing
 the valid vector.
 
@@ -768,15 +1026,19 @@ the valid vector.
    * - fail
      - 1
      - sticky: some compare of the tile failed
+   * - first_valid
+     - 1
+     - the first-fail fields were recorded: the tile had at least
+       FAIL_SKIP + 1 failing compares
    * - first_pattern
      - 16
-     - pattern index p of the first failing record
+     - pattern index p of the recorded failing compare (0 if none)
    * - first_beat
      - 12
-     - shift beat index b of the first failing record
+     - shift beat index b of the recorded failing compare (0 if none)
    * - first_mask
      - 8
-     - failing bits of the first failing record
+     - failing bits of the recorded failing compare (0 if none)
    * - fail_union
      - 8
      - OR of all failing bits
@@ -786,18 +1048,22 @@ the valid vector.
 
 Summary maps (flops, readable live): active (the tile mask latched at START),
 fail (set with a failing write), abort (set to active at the end of an aborted
-run), done (set to active at the end of a completed run). Result per tile:
+run), stop (set to active at the end of a run stopped on a fail), done (set to
+active at the end of a completed run). At most one of done, abort and stop is
+set for a tile; a stopped run sets no done bit. Result per tile:
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 10 10 10 60
+   :widths: 9 9 9 9 9 55
 
    * - active
      - done
      - fail
      - abort
+     - stop
      - result
    * - 0
+     - 0
      - 0
      - 0
      - 0
@@ -806,9 +1072,11 @@ run), done (set to active at the end of a completed run). Result per tile:
      - 0
      - x
      - 0
+     - 0
      - run in progress
    * - 1
      - 1
+     - 0
      - 0
      - 0
      - passed
@@ -816,17 +1084,37 @@ run), done (set to active at the end of a completed run). Result per tile:
      - 1
      - 1
      - 0
+     - 0
      - failed
    * - 1
      - 0
      - 0
      - 1
+     - 0
      - aborted
    * - 1
      - 0
      - 1
      - 1
+     - 0
      - failed, then aborted
+   * - 1
+     - 0
+     - 0
+     - 0
+     - 1
+     - stopped: not fully tested, no fail seen
+   * - 1
+     - 0
+     - 1
+     - 0
+     - 1
+     - failed, run stopped
+
+After a stopped run the fail map holds the tile of the first failing compare
+and every tile that failed in a drained slot (at most ``TAM_LATENCY + 1``
+slots after it); their contexts hold every compare made before the end edge.
+The diagnosis window reads them as after any run end.
 
 Registers
 =========
@@ -852,7 +1140,8 @@ never a pipeline read; it is low otherwise.
      - ID
      - RO
      - 0x48540100
-     - "HT", version 1.0
+     - [31:16] 0x4854 ("HT"), [15:8] major version 1, [7:0] minor version
+       0: version 1.0
    * - 0x04
      - CONFIG
      - RO
@@ -868,7 +1157,8 @@ never a pipeline read; it is low otherwise.
      - RO
      - 0
      - [0] RUN_BUSY, [1] SER_BUSY, [2] RUN_END, [3] ABORTED, [5:4] ABORT_CAUSE
-       (0 none, 1 fetch ERR, 2 timeout, 3 software), [6] ANY_FAIL, [7] WSC_EXT
+       (0 none, 1 fetch ERR, 2 timeout, 3 software), [6] ANY_FAIL, [7] WSC_EXT,
+       [8] STOPPED (the last run ended by stop on fail; ABORTED is then 0)
    * - 0x10
      - ERROR
      - W1C
@@ -904,7 +1194,8 @@ never a pipeline read; it is low otherwise.
      - RUN_MODE
      - RW
      - 0
-     - [0] OUTWARD
+     - [0] OUTWARD, [1] STOP_ON_FAIL (end the run at its first failing
+       compare, see Timing)
    * - 0x30, 0x34
      - TILE_MASK0, 1
      - RW
@@ -918,6 +1209,12 @@ never a pipeline read; it is low otherwise.
        0 = off. The count includes the clock in which a request is
        presented, so the value must exceed the slave's longest read latency
        plus its STALL clocks (1 always aborts)
+   * - 0x3C
+     - FAIL_SKIP
+     - RW
+     - 0
+     - [15:0] failing compares of a tile that the first-fail fields skip
+       (see The checker, Fail walk)
    * - 0x40, 0x44
      - FAIL_MAP0, 1
      - RO
@@ -968,6 +1265,11 @@ never a pipeline read; it is low otherwise.
      - RO
      - 0
      - [7:0] first_mask, [15:8] fail_union, [31:16] fail_count
+   * - 0x7C
+     - DIAG_CTX2
+     - RO
+     - 0
+     - [0] first_valid
    * - 0x80
      - SER_CMD
      - RW
@@ -991,18 +1293,23 @@ never a pipeline read; it is low otherwise.
      - 0
      - [0] EXTERNAL: the wrappers' WSC and WSI come from ``ext_wsc_i``,
        ``ext_wsi_i``
+   * - 0x90, 0x94
+     - STOP_MAP0, 1
+     - RO
+     - 0
+     - live
 
 RUN_BUSY and SER_BUSY read 1 from the clock after the accepting edge of the
 command that starts them. The diagnosis window reads the context of tile
 DIAG_INDEX while no run is busy; while a run is busy the context RAM's read
-port belongs to the checker and DIAG_CTX0/1 read 0. Summary maps and counters
+port belongs to the checker and DIAG_CTX0/1/2 read 0. Summary maps and counters
 are live at all times. ``irq_o = (IRQ_STATUS.DONE & IRQ_EN.DONE) |
 (IRQ_STATUS.ERROR & IRQ_EN.ERROR)``.
 
-START clears the fail, abort and done maps, the contexts (valid vector),
-RUN_CYCLES, STALL_CYCLES, FAIL_ADDR, RUN_END, ABORTED and ABORT_CAUSE, and
-latches PAT_BASE, PAT_COUNT, SHIFT_BEATS, RUN_MODE, TILE_MASK and
-FETCH_TIMEOUT. Writes to them during a run take effect at the next START.
+START clears the fail, abort, stop and done maps, the contexts (valid
+vector), RUN_CYCLES, STALL_CYCLES, FAIL_ADDR, RUN_END, ABORTED, ABORT_CAUSE
+and STOPPED, and latches PAT_BASE, PAT_COUNT, SHIFT_BEATS, RUN_MODE,
+TILE_MASK, FETCH_TIMEOUT and FAIL_SKIP. Writes to them during a run take effect at the next START.
 
 Serial commands
 ===============
@@ -1059,6 +1366,11 @@ Errors and resets
    * - CTRL.ABORT during a run
      - abort, cause 3, no error bit (an ERR or timeout that arrives in the
        clock the abort is taken still sets its own error bit)
+   * - failing compare with RUN_MODE.STOP_ON_FAIL
+     - stop, not an abort: no error bit, STATUS.STOPPED, RUN_END,
+       STOP_MAP = ACTIVE_MAP, DONE_MAP = ABORT_MAP = 0, IRQ_STATUS.DONE;
+       CYC low from the clock ending at S + 2; an abort in the stop's clock wins, a
+       later one during the drain is ignored (Timing)
    * - START while a run or a serial command is busy
      - ERROR.START_BUSY; nothing changes; the running operation goes on
    * - START with no active tile, PAT_COUNT 0 or SHIFT_BEATS 0
@@ -1083,17 +1395,33 @@ Bound assertions
 ================
 
 Checker modules (``sva/``) are bound into the RTL for Verilator runs.
-Wrapper: one-hot mode; path selects consistent with the mode; mode and selects
-change only in the clock after UpdateWR with SelectWIR or after WRSTN; safe
-values held on the tile outputs in INTEST and ISOLATE and on the core inputs in
-EXTEST and ISOLATE; transparency in NORMAL and BYPASS; WPO 0 in NORMAL and
-ISOLATE. Engine: Wishbone slave (no ACK or ERR without a request one clock
+Wrapper: one-hot mode (the five instructions and ``transit``); path selects
+consistent with the mode, and in an intermediate clock the other selects 0 and
+each functional pair the target's or with its safe select set; for each
+functional mux (tile output, core input) at most one of its two selects
+changes per edge, the pair follows the step rule, and the mux passes the source of the instruction before the
+change, of the new one, or the safe value; mode and selects change only in the
+clock after UpdateWR with SelectWIR, after WRSTN or after an intermediate
+clock; an intermediate clock without UpdateWR or WRSTN is followed by the
+target instruction; WRSTN gives NORMAL or ``transit`` at its edge and NORMAL
+after two clocks; safe values held on the tile outputs in INTEST and ISOLATE
+and on the core inputs in EXTEST and ISOLATE, and wherever the safe select is
+set; transparency in NORMAL and BYPASS; WPO 0 in NORMAL, ISOLATE and
+``transit``; core clock and scan enable 0 in ``transit``; no WPC or data-register WSC strobe reaches the WBR, WBY or the
+bypass register in an intermediate clock.
+Engine: Wishbone slave (no ACK or ERR without a request one clock
 earlier, ACK and ERR exclusive) and master (request held while stalled,
 outstanding plus FIFO within PREFETCH_DEPTH, CYC high while a request is
 outstanding or presented); at most one tile strobed per clock; no strobe while
 idle, in the prefill window or while stalled; tile k served exactly once in
 every ``N_TILES`` issuing clocks; no context read of a tile whose write is
-pending; sticky error bits stay set until written with one.
+pending; sticky error bits stay set until written with one. Stop on fail: a
+stop only with STOP_ON_FAIL latched and a failing compare, never with an
+abort; no slot issued and no strobe after the stop edge; the run ends stopped
+``TAM_LATENCY + 2`` edges after it; a stopped run sets the stop map to the
+active map and no done or abort bit; done, abort and stop maps exclusive. Fail
+walk: first_valid rises only on a failing write whose old count equals
+FAIL_SKIP; the first-fail fields change only then; first_valid implies fail.
 
 Engine unit ports
 =================
@@ -1113,11 +1441,11 @@ from ``herd_tam_pkg``. ``N`` is ``N_TILES``; ``AW`` is ``$clog2(DEPTH)``.
      out regs_ser_start_o, ser_cmd_t regs_ser_cmd_o, [31:0] regs_ser_din_o,
          regs_wsc_ext_o, [5:0] regs_diag_index_o
      in  seq_run_busy_i, seq_run_end_i, seq_run_aborted_i,
-         abort_cause_e seq_abort_cause_i, [31:0] seq_run_cycles_i,
-         [31:0] seq_stall_cycles_i
+         seq_run_stopped_i, abort_cause_e seq_abort_cause_i,
+         [31:0] seq_run_cycles_i, [31:0] seq_stall_cycles_i
      in  fetch_err_i, fetch_timeout_i, [31:0] fetch_regs_fail_addr_i
      in  [N-1:0] chk_active_map_i, chk_fail_map_i, chk_abort_map_i,
-         chk_done_map_i, ctx_t chk_diag_ctx_i
+         chk_done_map_i, chk_stop_map_i, ctx_t chk_diag_ctx_i
      in  ser_busy_i, [31:0] ser_dout_i
      out irq_o
 
@@ -1146,11 +1474,12 @@ from ``herd_tam_pkg``. ``N`` is ``N_TILES``; ``AW`` is ``$clog2(DEPTH)``.
      in  run_cfg_t regs_cfg_i, regs_run_start_i, regs_run_abort_i
      in  rec_t fetch_seq_rec_i, fetch_seq_valid_i, fetch_err_i,
          fetch_timeout_i
+     in  chk_seq_fail_i
      out seq_fetch_pop_o, seq_fetch_stop_o
      out slot_t seq_tam_issue_o, [7:0] seq_tam_wpi_o
      out seq_run_busy_o, seq_run_end_o, seq_run_aborted_o,
-         abort_cause_e seq_abort_cause_o, [31:0] seq_run_cycles_o,
-         [31:0] seq_stall_cycles_o
+         seq_run_stopped_o, abort_cause_e seq_abort_cause_o,
+         [31:0] seq_run_cycles_o, [31:0] seq_stall_cycles_o
 
    herd_tam_tam_port #(N_TILES, TAM_W, TAM_LATENCY)
      in  slot_t seq_tam_issue_i, [7:0] seq_tam_wpi_i
@@ -1161,10 +1490,12 @@ from ``herd_tam_pkg``. ``N`` is ``N_TILES``; ``AW`` is ``$clog2(DEPTH)``.
    herd_tam_checker #(N_TILES, TAM_W)
      in  run_cfg_t regs_cfg_i, regs_run_start_i
      in  slot_t tam_chk_slot_i, [7:0] tam_chk_wpo_i
-     in  seq_run_busy_i, seq_run_end_i, seq_run_aborted_i
+     in  seq_run_busy_i, seq_run_end_i, seq_run_aborted_i,
+         seq_run_stopped_i
+     out chk_seq_fail_o
      in  [5:0] regs_diag_index_i;  out ctx_t chk_diag_ctx_o
      out [N-1:0] chk_active_map_o, chk_fail_map_o, chk_abort_map_o,
-         chk_done_map_o
+         chk_done_map_o, chk_stop_map_o
 
    herd_tam_ctx_ram #(DEPTH, WIDTH)
      in  clk, wr_en_i, [AW-1:0] wr_addr_i, [WIDTH-1:0] wr_data_i, rd_en_i,

@@ -31,17 +31,20 @@ package herd_tam_pkg;
     OP_BYPASS  = 4'hF
   } wir_op_e;
 
-  // One-hot instruction held in the WIR update stage.
+  // One-hot state of the WIR update stage: the instruction in force, or
+  // transit in the intermediate clock of a two-edge (break-before-make) change.
   typedef struct packed {
     logic normal;
     logic bypass;
     logic intest;
     logic extest;
     logic isolate;
+    logic transit;
   } wir_mode_t;
 
-  // Decoded path selects, one flop each, loaded at the UpdateWR edge together
-  // with the one-hot mode, so every wrapper mux changes at that one edge.
+  // Path selects, one flop each, driving the wrapper muxes directly. Each pair
+  // of a functional mux ({out_safe, out_update}, {in_safe, in_cell}) changes in
+  // at most one bit per edge; the other selects are 0 in transit.
   typedef struct packed {
     logic out_safe;    // tile outputs take their safe values
     logic out_update;  // tile outputs take the WBR update stages
@@ -105,14 +108,15 @@ package herd_tam_pkg;
   } slot_t;
 
   // ---------------------------------------------------------------------------
-  // Per-tile diagnosis context (61 bits, stored behind the context RAM wrapper)
+  // Per-tile diagnosis context (62 bits, stored behind the context RAM wrapper)
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [FAIL_COUNT_W-1:0] fail_count;     // saturating
     logic [7:0]              fail_union;     // OR of all failing bits
-    logic [7:0]              first_mask;     // failing bits of the first fail
+    logic [7:0]              first_mask;     // failing bits of the recorded fail
     logic [BEAT_W-1:0]       first_beat;
     logic [PAT_W-1:0]        first_pattern;
+    logic                    first_valid;    // the (FAIL_SKIP + 1)-th fail is recorded
     logic                    fail;           // sticky
   } ctx_t;
 
@@ -126,7 +130,9 @@ package herd_tam_pkg;
     logic [PAT_W-1:0]     pat_count;
     logic [BEAT_W-1:0]    shift_beats;
     logic                 outward;
+    logic                 stop_on_fail;
     logic [15:0]          fetch_timeout;
+    logic [15:0]          fail_skip;
     logic [MAX_TILES-1:0] tile_mask;
   } run_cfg_t;
 
@@ -175,6 +181,7 @@ package herd_tam_pkg;
   localparam logic [7:0] REG_TILE_MASK0 = 8'h30;
   localparam logic [7:0] REG_TILE_MASK1 = 8'h34;
   localparam logic [7:0] REG_FETCH_TIMEOUT = 8'h38;
+  localparam logic [7:0] REG_FAIL_SKIP = 8'h3C;
   localparam logic [7:0] REG_FAIL_MAP0 = 8'h40;
   localparam logic [7:0] REG_FAIL_MAP1 = 8'h44;
   localparam logic [7:0] REG_ABORT_MAP0 = 8'h48;
@@ -189,11 +196,15 @@ package herd_tam_pkg;
   localparam logic [7:0] REG_DIAG_INDEX = 8'h70;
   localparam logic [7:0] REG_DIAG_CTX0 = 8'h74;
   localparam logic [7:0] REG_DIAG_CTX1 = 8'h78;
+  localparam logic [7:0] REG_DIAG_CTX2 = 8'h7C;
   localparam logic [7:0] REG_SER_CMD = 8'h80;
   localparam logic [7:0] REG_SER_DIN = 8'h84;
   localparam logic [7:0] REG_SER_DOUT = 8'h88;
   localparam logic [7:0] REG_WSC_SEL = 8'h8C;
+  localparam logic [7:0] REG_STOP_MAP0 = 8'h90;
+  localparam logic [7:0] REG_STOP_MAP1 = 8'h94;
 
+  // "HT", major version 1, minor version 0
   localparam logic [31:0] ID_VALUE = 32'h4854_0100;
 
   // CTRL bits (write-only, read as zero)
@@ -209,6 +220,11 @@ package herd_tam_pkg;
   localparam int unsigned STATUS_CAUSE_LSB = 4;  // two bits, abort_cause_e
   localparam int unsigned STATUS_ANY_FAIL = 6;
   localparam int unsigned STATUS_WSC_EXT = 7;
+  localparam int unsigned STATUS_STOPPED = 8;
+
+  // RUN_MODE bits
+  localparam int unsigned RUN_MODE_OUTWARD = 0;
+  localparam int unsigned RUN_MODE_STOP_ON_FAIL = 1;
 
   // ERROR bits (sticky, write one to clear)
   localparam int unsigned ERR_FETCH = 0;
