@@ -6,18 +6,28 @@ Testbench ``tb_wrapper`` (``tb/unit/tb_wrapper.sv``) drives one
 ``TAM_W`` scan chains of unequal lengths, a functional next-state and output
 function and a noise input that makes the core outputs random traffic.
 
-A reference model of this specification runs in lockstep: WIR shift and update
-stages, WBY, the WBR shift and update stages placed by the specification's
-rule, and the parallel bypass register. Inputs change 1 ns after the rising
-edge; at every falling edge the model computes every wrapper output from its
-state and the present inputs and compares all of them (tile outputs, core
-inputs, core clock enable, scan enable, core scan-in, WPO, WSO), then steps
-with the pre-edge values. Values the specification leaves open (WBR contents
-after reset, WBY while the WBR is selected) carry a known bit and are not
-compared until written. The directed phases add explicit checks from closed
-forms of the placement rule. Random traffic comes from an xorshift generator
-seeded by ``+seed``. Each run prints ``COVER:`` counts and fails if a cover
-point below was never hit; a watchdog fails it after 200,000 clocks.
+A reference model of this specification runs in lockstep: the WIR shift
+stage, opcode register and the four functional select flops (tile-output
+pair, core-input pair) moved one step a clock toward the opcode register's
+instruction by the specification's step rule, with the mode ``transit`` while
+a pair is short of its target; WBY, the WBR shift and update stages placed by
+the specification's rule, the parallel bypass register, and the strobe table
+of the instruction in force (WBR ports merged in EXTEST, nothing moving in an
+intermediate clock, WPC strobes acting under WRSTN with the update stages
+going safe). The expected tile outputs and core inputs are computed from the
+select flops, the core enables, WPO and WSO from the mode. Inputs change 1 ns
+after the rising edge; at every falling edge the model computes every wrapper
+output from its state and the present inputs and compares all of them (tile
+outputs, core inputs, core clock enable, scan enable, core scan-in, WPO, WSO),
+then steps with the pre-edge values. Values the specification leaves open
+(WBR contents and WBY after reset) carry a known bit and are not compared
+until written. The directed phases add explicit checks from closed forms of
+the placement rule and of the select-change table. Random traffic comes from
+an xorshift generator seeded by ``+seed``. Each run prints ``COVER:`` counts
+and fails if a cover point below was never hit; a watchdog fails it after
+200,000 clocks. A phase that loads an instruction and goes on waits out the
+intermediate clock of a two-edge change; the pair phases drive that clock
+themselves.
 
 .. list-table:: Phases (every test runs all of them, in this order)
    :header-rows: 1
@@ -78,6 +88,43 @@ point below was never hit; a watchdog fails it after 200,000 clocks.
    * - long_random
      - 6,000 clocks mixing everything above, including UpdateWR of random
        opcodes, WRSTN with WPC strobes and ``rst_n`` pulses
+   * - pair_A_B_vN
+     - every ordered pair of NORMAL, INTEST, EXTEST, ISOLATE, BYPASS (0xF) and
+       the undefined opcode 0x9, same to same included, in six variants, with
+       random tile inputs and core outputs every clock. Before each change the
+       input cells and update stages are loaded over WPI with the complement
+       of their safe values and WBY takes a new bit, so every source a mux
+       passes differs from the safe value. v0: random WPC and data-register
+       WSC strobes in the clock after the UpdateWR edge (ignored in an
+       intermediate clock, acting under B after a one-edge change); closed-form
+       checks from the select-change table: in the intermediate clock every
+       cell-backed output safe, core clock and scan enable 0, WPO 0; B's
+       sources exactly at the second edge, or at the UpdateWR edge for a
+       one-edge change. v1: a second UpdateWR of the same opcode in the
+       intermediate clock (the change still ends at the second edge). v2:
+       WRSTN low in the intermediate clock with random other WSC and WPC
+       strobes, NORMAL two edges later. v3: CaptureWR in the UpdateWR clock
+       (wins, no update, reads A), CaptureWR in the intermediate clock (reads
+       B), CaptureWR after the change (B). v4: the WIR shifts in the
+       intermediate clock (ShiftWR with UpdateWR: the shift wins) and the next
+       change follows at once. v5: ``rst_n`` asserted in the intermediate
+       clock, NORMAL at once
+   * - pair_rand_A_B
+     - three random undefined opcodes (0x4 to 0xE) to and from each of the
+       five instructions, each in a random variant
+   * - strobes_M, strobes_wrstn_M
+     - for each instruction M, all 64 combinations of the three WPC strobes
+       with the three data-register WSC strobes (``select_wir`` low) in one
+       clock, in a random order, each followed by a parallel unload of the
+       registers the instruction opens (EXTEST: the WBR segments; INTEST: the
+       segments with the core chains; otherwise one clock, WSO showing WBY),
+       so the lockstep model sees every cell; then the eight WPC vectors with
+       WRSTN low and random WSC bits, each followed by a reload of M and the
+       unload (update stages safe, shift stages as the WPC strobe left them)
+   * - strobe_random
+     - 1,200 clocks of random WSC vectors (``select_wir`` included, WRSTN low
+       one clock in ten) with random WPC vectors: random opcodes and mode
+       changes, every strobe combination also in intermediate clocks
 
 .. list-table:: Tests (``tests/unit_wrapper.tests``, Verilator with the bound
    checkers, and Icarus)
@@ -107,18 +154,33 @@ point below was never hit; a watchdog fails it after 200,000 clocks.
      - ``TAM_W`` 1, ``IN_W`` 3 (bit 1 excluded), ``OUT_W`` 2, chain of 7
      - 4
 
+Each run is about 23,000 clocks: under a second in Verilator, one to three
+minutes in Icarus (the manifest allows 900 s).
+
 Cover points (each must be hit, else the test fails): every WPC strobe
 (shift, capture, update) in each of the five instructions; every opcode
 0x0 to 0xF loaded by UpdateWR; every change between two of the five
 instructions, same to same included; a clock with two or more WSC strobes;
 WRSTN with another WSC strobe; WRSTN and ``rst_n`` in a serial and in a
 parallel shift; an ignored WPC strobe; a checked INTEST capture, EXTEST serial
-unload, EXTEST parallel unload and bypass run.
+unload, EXTEST parallel unload and bypass run; every ordered pair of the six
+opcodes of the pair phase in each of the six variants; a change to or from a
+random undefined opcode; in each of the five instructions every one of the 64
+WPC and data-register WSC vectors with WRSTN high and every one of the 8 WPC
+vectors with WRSTN low (counted from the driven strobes and the model's
+instruction); in an intermediate clock: a WPC or data-register strobe, a
+second UpdateWR, WRSTN, CaptureWR of the WIR and ``rst_n``. The run prints the
+intermediate-clock counts on a second ``COVER:`` line.
 
-Decisions where the specification is silent: a WPC update outside EXTEST
-changes nothing (the cell table defines update in EXTEST only; checked when
-EXTEST follows); with WRSTN low, a WPC update loses to the reset, and what a
-WPC shift or capture in that clock does to the shift stages is not checked.
-Not covered: several WPC strobes in one clock, and a WPC strobe together with
-a WSC strobe on the WBR in EXTEST (no priority is specified; the engine never
-drives them).
+Decisions where the specification is silent: WBY's value after reset is not
+compared until WBY is written; the core scan-in outside INTEST is not
+compared.
+
+Not covered: a second UpdateWR with another opcode in an intermediate clock,
+which the ports cannot produce (the shift stage cannot change in that one
+clock, as the specification says); v4 is the nearest sequence, and it starts
+the next change from a settled instruction. The skew between two select flops
+is not visible in a zero-delay simulation: this testbench checks the source of
+every mux in every clock; that at most one select flop of a mux changes per
+edge is checked on the flops by the bound checker in Verilator runs, not
+here.

@@ -30,8 +30,9 @@ module herd_tam_wbr_in_cell #(
 
   assign scan_o = shift_q;
 
-  // Each select is one flop of the WIR update stage, so the core input
-  // switches once, at the UpdateWR edge.
+  // Each select is one flop of the WIR update stage, and the WIR changes at
+  // most one of the two per edge, so a mode change passes the old source, the
+  // safe value or the new source, never the third input.
   always_comb begin
     if (safe_sel_i) begin
       func_o = SAFE_VALUE;

@@ -45,6 +45,8 @@ module herd_tam_wbr_out_cell #(
 
   assign scan_o = shift_q;
 
+  // Each select is one flop of the WIR update stage, and the WIR changes at
+  // most one of the two per edge (break before make through the safe value).
   always_comb begin
     if (safe_sel_i) begin
       func_o = SAFE_VALUE;

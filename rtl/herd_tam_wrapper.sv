@@ -1,7 +1,7 @@
 // herd-tam P1500 core test wrapper around one tile: WIR, WBY, WBR, the serial
 // port WSI/WSO with its WSC, and the parallel port WPI/WPO with its WPC.
 // Every mux on a functional path, on WPO and on the core controls is selected by
-// one flop of the WIR update stage.
+// flops of the WIR update stage, which change break-before-make.
 module herd_tam_wrapper
   import herd_tam_pkg::*;
 #(
@@ -32,8 +32,9 @@ module herd_tam_wrapper
 );
 
   logic                  rst_sync_n;
-  // Only the BYPASS, INTEST and EXTEST bits gate strobes here; NORMAL and
-  // ISOLATE act through wir_ctrl alone (the bound checker reads all five).
+  // Only the BYPASS, INTEST, EXTEST and transit bits gate strobes here; NORMAL
+  // and ISOLATE act through wir_ctrl alone (the bound checker reads all six).
+  // In transit every data-register strobe is ignored.
   wir_mode_t             wir_mode;
   wrp_ctrl_t             wir_ctrl;
   logic                  wir_wso;
@@ -79,12 +80,13 @@ module herd_tam_wrapper
   assign wpc_shift = ~wpc_i.capture & wpc_i.shift;
   assign wpc_update = ~wpc_i.capture & ~wpc_i.shift & wpc_i.update;
 
-  // WBY is the serial data register in every instruction but EXTEST.
+  // WBY is the serial data register in every instruction but EXTEST, and
+  // takes no strobe in the intermediate clock of a mode change.
   logic wby_selected;
   logic wby_capture_en;
   logic wby_shift_en;
 
-  assign wby_selected   = ~wir_ctrl.dr_wbr;
+  assign wby_selected   = ~wir_ctrl.dr_wbr & ~wir_mode.transit;
   assign wby_capture_en = wsc_dr_capture & wby_selected;
   assign wby_shift_en   = wsc_dr_shift & wby_selected;
 
@@ -100,7 +102,8 @@ module herd_tam_wrapper
   // The WBR takes the serial strobes in EXTEST and the parallel strobes in
   // INTEST and EXTEST. Both ports never strobe together in a legal sequence;
   // if they do, the strobes merge under the same priority and a serial shift
-  // takes the serial path.
+  // takes the serial path. In transit the WPP select and the mode bits are
+  // clear, so no strobe reaches the WBR.
   logic wbr_par_selected;
   logic wbr_ser_capture;
   logic wbr_ser_shift;
@@ -177,7 +180,7 @@ module herd_tam_wrapper
   // Port muxes. SelectWIR comes from an engine flop; the data-register and WPP
   // selects are WIR update-stage flops, so WSO and WPO are muxes of flop
   // outputs (WPO adds the core chain's scan-out where a segment ends in it).
-  // WPO is 0 in NORMAL and ISOLATE, where neither WPP select is set.
+  // WPO is 0 in NORMAL, ISOLATE and transit, where neither WPP select is set.
   // ---------------------------------------------------------------------------
   assign wso_o = wsc_i.select_wir ? wir_wso : (wir_ctrl.dr_wbr ? wbr_wso : wby_wso);
   assign wpo_o = ({TAM_W{wir_ctrl.wpp_wbr}} & wbr_wpo) | ({TAM_W{wir_ctrl.wpp_bypass}} & bypass_wpo);

@@ -1,6 +1,7 @@
 // Bound checker for herd_tam_wrapper: one-hot WIR mode, path selects that
-// match the instruction table, mode changes only at UpdateWR or WRSTN, safe
-// values, transparency, idle WPO and core clock control. Verilator only.
+// match the instruction table, mode changes only at UpdateWR, WRSTN or after an
+// intermediate clock, safe values, transparency, idle WPO, core clock control
+// and no data-register strobe in an intermediate clock. Verilator only.
 module herd_tam_wrapper_sva
   import herd_tam_pkg::*;
 #(
@@ -25,7 +26,15 @@ module herd_tam_wrapper_sva
     input logic                  wrp_core_clk_en_o,
     input logic                  wrp_core_scan_en_o,
     input wir_mode_t             wir_mode,
-    input wrp_ctrl_t             wir_ctrl
+    input wrp_ctrl_t             wir_ctrl,
+    // Flop enables of the data registers
+    input logic                  wby_capture_en,
+    input logic                  wby_shift_en,
+    input logic                  wbr_shift,
+    input logic                  wbr_in_capture_en,
+    input logic                  wbr_out_capture_en,
+    input logic                  wbr_update_en,
+    input logic                  bypass_shift_en
 );
 
   // Path selects of each instruction, row by row from the instruction table.
@@ -70,6 +79,9 @@ module herd_tam_wrapper_sva
   logic                                           wir_shift_or_capture;
   assign wir_state = {wir_mode, wir_ctrl};
   assign wir_update_or_reset = (wsc_i.select_wir && wsc_i.update_wr) || !wsc_i.wrstn;
+  logic data_reg_enabled;
+  assign data_reg_enabled = wby_capture_en || wby_shift_en || wbr_shift || wbr_in_capture_en ||
+      wbr_out_capture_en || wbr_update_en || bypass_shift_en;
   assign wir_shift_or_capture = wsc_i.wrstn && (wsc_i.shift_wr || wsc_i.capture_wr);
 
   default clocking cb @(posedge clk);
@@ -85,21 +97,30 @@ module herd_tam_wrapper_sva
   assert property ($onehot(wir_mode))
   else $error("herd_tam_wrapper_sva: WIR mode %b is not one-hot", wir_mode);
 
+  // In an intermediate clock the selects are checked by herd_tam_wir_sva.
   a_ctrl_matches_mode :
-  assert property (wir_ctrl == table_ctrl(wir_mode))
+  assert property (!wir_mode.transit |-> (wir_ctrl == table_ctrl(wir_mode)))
   else $error("herd_tam_wrapper_sva: path selects %b do not match mode %b", wir_ctrl, wir_mode);
 
   a_mode_changes_at_update :
-  assert property (!$stable(wir_state) |-> $past(wir_update_or_reset))
-  else $error("herd_tam_wrapper_sva: mode or selects changed without UpdateWR or WRSTN");
+  assert property (!$stable(wir_state) |-> $past(wir_update_or_reset || wir_mode.transit))
+  else $error("herd_tam_wrapper_sva: mode or selects changed without UpdateWR, WRSTN or transit");
 
   a_mode_stable_on_shift :
-  assert property (wir_shift_or_capture |=> $stable(wir_state))
+  assert property (wir_shift_or_capture && !wir_mode.transit |=> $stable(wir_state))
   else $error("herd_tam_wrapper_sva: WIR shift or capture touched the mode");
 
-  a_wrstn_normal :
-  assert property (!wsc_i.wrstn |=> wir_mode.normal)
-  else $error("herd_tam_wrapper_sva: WRSTN did not return the WIR to NORMAL");
+  a_wrstn_normal_or_transit :
+  assert property (!wsc_i.wrstn |=> (wir_mode.normal || wir_mode.transit))
+  else $error("herd_tam_wrapper_sva: WRSTN did not start the return to NORMAL");
+
+  a_wrstn_settled_normal :
+  assert property (!wsc_i.wrstn && !wir_mode.transit |=> wir_mode.normal)
+  else $error("herd_tam_wrapper_sva: WRSTN outside a mode change did not give NORMAL at once");
+
+  a_wrstn_two_clocks_normal :
+  assert property (!wsc_i.wrstn ##1 !wsc_i.wrstn |=> wir_mode.normal)
+  else $error("herd_tam_wrapper_sva: two WRSTN clocks did not give NORMAL");
 
   // ---------------------------------------------------------------------------
   // Functional paths
@@ -119,6 +140,24 @@ module herd_tam_wrapper_sva
                    (wrp_chip_func_o == core_wrp_func_i) && (wrp_core_func_o == chip_wrp_func_i))
   else $error("herd_tam_wrapper_sva: wrapper not transparent in NORMAL or BYPASS");
 
+  // The same from the select flops, in an intermediate clock too.
+  a_tile_out_safe_sel :
+  assert property (wir_ctrl.out_safe |-> ((wrp_chip_func_o & OUT_CELL) == (OUT_SAFE & OUT_CELL)))
+  else $error("herd_tam_wrapper_sva: tile outputs %h not safe with out_safe set", wrp_chip_func_o);
+
+  a_core_in_safe_sel :
+  assert property (wir_ctrl.in_safe |-> ((wrp_core_func_o & IN_CELL) == (IN_SAFE & IN_CELL)))
+  else $error("herd_tam_wrapper_sva: core inputs %h not safe with in_safe set", wrp_core_func_o);
+
+  a_tile_out_direct_sel :
+  assert property (!wir_ctrl.out_safe && !wir_ctrl.out_update |->
+                   (wrp_chip_func_o == core_wrp_func_i))
+  else $error("herd_tam_wrapper_sva: tile outputs not the core outputs with both selects clear");
+
+  a_core_in_direct_sel :
+  assert property (!wir_ctrl.in_safe && !wir_ctrl.in_cell |-> (wrp_core_func_o == chip_wrp_func_i))
+  else $error("herd_tam_wrapper_sva: core inputs not the tile inputs with both selects clear");
+
   a_excluded_pass :
   assert property (((wrp_core_func_o & IN_EXCLUDE) == (chip_wrp_func_i & IN_EXCLUDE)) &&
                    ((wrp_chip_func_o & OUT_EXCLUDE) == (core_wrp_func_i & OUT_EXCLUDE)))
@@ -128,8 +167,16 @@ module herd_tam_wrapper_sva
   // Parallel port and core controls
   // ---------------------------------------------------------------------------
   a_wpo_idle :
-  assert property ((wir_mode.normal || wir_mode.isolate) |-> (wpo_o == '0))
-  else $error("herd_tam_wrapper_sva: WPO %h is not 0 in NORMAL or ISOLATE", wpo_o);
+  assert property ((wir_mode.normal || wir_mode.isolate || wir_mode.transit) |-> (wpo_o == '0))
+  else $error("herd_tam_wrapper_sva: WPO %h is not 0 in NORMAL, ISOLATE or transit", wpo_o);
+
+  a_transit_core_held :
+  assert property (wir_mode.transit |-> (!wrp_core_clk_en_o && !wrp_core_scan_en_o))
+  else $error("herd_tam_wrapper_sva: core clock or scan enable in an intermediate clock");
+
+  a_transit_no_strobe :
+  assert property (wir_mode.transit |-> !data_reg_enabled)
+  else $error("herd_tam_wrapper_sva: a strobe reached a data register in an intermediate clock");
 
   a_core_clk_held_extest :
   assert property (wir_mode.extest |-> !wrp_core_clk_en_o)
@@ -176,5 +223,12 @@ bind herd_tam_wrapper herd_tam_wrapper_sva #(
     .wrp_core_clk_en_o (wrp_core_clk_en_o),
     .wrp_core_scan_en_o(wrp_core_scan_en_o),
     .wir_mode          (wir_mode),
-    .wir_ctrl          (wir_ctrl)
+    .wir_ctrl          (wir_ctrl),
+    .wby_capture_en    (wby_capture_en),
+    .wby_shift_en      (wby_shift_en),
+    .wbr_shift         (wbr_shift),
+    .wbr_in_capture_en (wbr_in_capture_en),
+    .wbr_out_capture_en(wbr_out_capture_en),
+    .wbr_update_en     (wbr_update_en),
+    .bypass_shift_en   (bypass_shift_en)
 );

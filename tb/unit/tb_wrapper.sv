@@ -1,7 +1,8 @@
 // Unit test of herd_tam_wrapper: a reference model of the specification's
-// WIR, WBY, WBR and parallel bypass register runs in lockstep and checks every
-// output every clock; directed phases check serial order, segment placement,
-// INTEST capture, mode changes, resets mid-shift and bad input.
+// WIR (select steps of the glitch-free mode change), WBY, WBR and parallel
+// bypass register runs in lockstep and checks every output every clock; directed
+// phases check placement, INTEST capture, every instruction pair around the
+// intermediate clock, strobe priority, resets mid-shift and bad input.
 module tb_wrapper
   import herd_tam_pkg::*;
 #(
@@ -59,6 +60,7 @@ module tb_wrapper
   localparam int MD_ISOLATE = 3;
   localparam int MD_BYPASS = 4;
   localparam int N_MODES = 5;
+  localparam int MD_TRANSIT = 5;  // intermediate clock of a two-edge mode change
 
   // ---------------------------------------------------------------------------
   // Device under test and behavioural core
@@ -259,7 +261,12 @@ module tb_wrapper
   // specification leaves open carries a known bit (_k) instead of an X.
   // ---------------------------------------------------------------------------
   logic [3:0] m_wir_shift;
-  logic [3:0] m_wir_upd;
+  logic [3:0] m_wir_op;  // opcode register: the target instruction
+  int m_mode;  // instruction in force, or MD_TRANSIT
+  logic m_os;  // path selects of the two functional muxes
+  logic m_ou;
+  logic m_is;
+  logic m_ic;
   logic m_wby;
   logic m_wby_k;
   logic [TAM_W-1:0] m_bypass;
@@ -291,7 +298,7 @@ module tb_wrapper
   logic [CORE_TOTAL-1:0] last_core_next;
 
   // cover points
-  int unsigned cov_wpc[N_MODES][3];  // mode x {shift, capture, update}
+  int unsigned cov_wpc[N_MODES+1][3];  // mode (or intermediate) x {shift, capture, update}
   int unsigned cov_op_loaded[16];
   int unsigned cov_mode_change[N_MODES][N_MODES];
   int unsigned cov_wsc_multi;  // two or more WSC strobes in one clock
@@ -306,6 +313,16 @@ module tb_wrapper
   int unsigned cov_extest_parallel_checked;
   int unsigned cov_bypass_checked;
   int unsigned cov_example_checked;
+  // strobes in one clock: instruction x WPC {shift, capture, update} x
+  // data-register WSC {capture_wr, shift_wr, update_wr}, WRSTN high
+  int unsigned cov_strobe[N_MODES][8][8];
+  int unsigned cov_strobe_wrstn[N_MODES][8];  // the same WPC vectors with WRSTN low
+  int unsigned cov_transit_clock;  // intermediate clocks seen
+  int unsigned cov_transit_strobe;  // WPC or data-register WSC strobe in an intermediate clock
+  int unsigned cov_transit_update;  // second UpdateWR in an intermediate clock
+  int unsigned cov_transit_wrstn;  // WRSTN low in an intermediate clock
+  int unsigned cov_transit_capture;  // CaptureWR of the WIR in an intermediate clock
+  int unsigned cov_transit_rst;  // rst_n asserted in an intermediate clock
 
   function automatic int mode_of(input logic [3:0] opcode);
     case (opcode)
@@ -323,13 +340,46 @@ module tb_wrapper
       MD_INTEST: return "INTEST";
       MD_EXTEST: return "EXTEST";
       MD_ISOLATE: return "ISOLATE";
+      MD_TRANSIT: return "transit";
       default: return "BYPASS";
     endcase
   endfunction
 
+  // Select pairs of each instruction, from the path-select table:
+  // tile-output mux (out_safe, out_update), core-input mux (in_safe, in_cell).
+  function automatic logic [1:0] out_pair_of(input int mode);
+    case (mode)
+      MD_INTEST, MD_ISOLATE: return 2'b10;
+      MD_EXTEST: return 2'b01;
+      default: return 2'b00;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] in_pair_of(input int mode);
+    case (mode)
+      MD_EXTEST, MD_ISOLATE: return 2'b10;
+      MD_INTEST: return 2'b01;
+      default: return 2'b00;
+    endcase
+  endfunction
+
+  // One step of a select pair {safe, other} toward the target pair.
+  function automatic logic [1:0] pair_step(input logic [1:0] pair, input logic [1:0] target);
+    logic [1:0] diff;
+    diff = pair ^ target;
+    if (diff != 2'b11) return target;
+    else if (!pair[1]) return {1'b1, pair[0]};
+    else return {1'b1, target[0]};
+  endfunction
+
   task automatic model_reset();
     m_wir_shift = 4'h0;
-    m_wir_upd = 4'h0;
+    m_wir_op = 4'h0;
+    m_mode = MD_NORMAL;
+    m_os = 1'b0;
+    m_ou = 1'b0;
+    m_is = 1'b0;
+    m_ic = 1'b0;
     m_wby = 1'b0;
     m_wby_k = 1'b0;
     m_bypass = '0;
@@ -340,11 +390,16 @@ module tb_wrapper
     m_upd_k = '1;
   endtask
 
-  // Expected outputs from the model state and the present inputs.
+  // Expected outputs from the model's selects and state and the present inputs.
+  // The other selects follow the mode; all are 0 in an intermediate clock.
   task automatic model_expect();
-    int mode;
-    int cell_idx;
-    mode = mode_of(m_wir_upd);
+    int   cell_idx;
+    logic clk_free;
+    logic core_test;
+    logic dr_wbr;
+    clk_free = (m_mode == MD_NORMAL || m_mode == MD_BYPASS || m_mode == MD_ISOLATE);
+    core_test = (m_mode == MD_INTEST);
+    dr_wbr = (m_mode == MD_EXTEST);
     exp_chip_func_k = '1;
     exp_core_func_k = '1;
     exp_core_scan_k = '1;
@@ -353,33 +408,32 @@ module tb_wrapper
     for (int i = 0; i < OUT_W; i++) begin
       cell_idx = out_cell_of_bit[i];
       if (cell_idx < 0) exp_chip_func[i] = core_wrp_func[i];
-      else if (mode == MD_NORMAL || mode == MD_BYPASS) exp_chip_func[i] = core_wrp_func[i];
-      else if (mode == MD_EXTEST) begin
+      else if (m_os) exp_chip_func[i] = OUT_SAFE[i];
+      else if (m_ou) begin
         exp_chip_func[i]   = m_upd[cell_idx];
         exp_chip_func_k[i] = m_upd_k[cell_idx];
-      end else exp_chip_func[i] = OUT_SAFE[i];
+      end else exp_chip_func[i] = core_wrp_func[i];
     end
     for (int i = 0; i < IN_W; i++) begin
       cell_idx = in_cell_of_bit[i];
       if (cell_idx < 0) exp_core_func[i] = tb_chip_func[i];
-      else if (mode == MD_NORMAL || mode == MD_BYPASS) exp_core_func[i] = tb_chip_func[i];
-      else if (mode == MD_INTEST) begin
+      else if (m_is) exp_core_func[i] = IN_SAFE[i];
+      else if (m_ic) begin
         exp_core_func[i]   = m_cell[cell_idx];
         exp_core_func_k[i] = m_cell_k[cell_idx];
-      end else exp_core_func[i] = IN_SAFE[i];
+      end else exp_core_func[i] = tb_chip_func[i];
     end
-    exp_clk_en = (mode == MD_NORMAL || mode == MD_BYPASS || mode == MD_ISOLATE) ||
-        (mode == MD_INTEST && (tb_wpc.shift || tb_wpc.capture));
-    exp_scan_en = (mode == MD_INTEST) && !tb_wpc.capture;
+    exp_clk_en  = clk_free || (core_test && (tb_wpc.shift || tb_wpc.capture));
+    exp_scan_en = core_test && !tb_wpc.capture;
     for (int s = 0; s < TAM_W; s++) begin
-      if (mode != MD_INTEST) begin
+      if (!core_test) begin
         exp_core_scan[s]   = 1'b0;
         exp_core_scan_k[s] = 1'b0;
       end else if (seg_nin[s] > 0) begin
         exp_core_scan[s]   = m_cell[seg_cell[s][seg_nin[s]-1]];
         exp_core_scan_k[s] = m_cell_k[seg_cell[s][seg_nin[s]-1]];
       end else exp_core_scan[s] = tb_wpi[s];
-      case (mode)
+      case (m_mode)
         MD_BYPASS: begin
           exp_wpo[s]   = m_bypass[s];
           exp_wpo_k[s] = m_bypass_k[s];
@@ -398,7 +452,7 @@ module tb_wrapper
       endcase
     end
     if (tb_wsc.select_wir) exp_wso = m_wir_shift[0];
-    else if (mode == MD_EXTEST) begin
+    else if (dr_wbr) begin
       exp_wso   = m_cell[ser_order[N_CELL-1]];
       exp_wso_k = m_cell_k[ser_order[N_CELL-1]];
     end else begin
@@ -412,15 +466,19 @@ module tb_wrapper
     for (int i = 0; i < width; i++) begin
       if (known[i] && actual[i] !== expected[i]) begin
         fail($sformatf(
-             "%s bit %0d is %b, expected %b (mode %s, WIR %h)",
+             "%s bit %0d is %b, expected %b (mode %s, WIR %h, selects OS OU IS IC %b%b%b%b)",
              name,
              i,
              actual[i],
              expected[i],
              mode_name(
-                 mode_of(m_wir_upd)
+                 m_mode
              ),
-             m_wir_upd
+             m_wir_op,
+             m_os,
+             m_ou,
+             m_is,
+             m_ic
              ));
         break;
       end
@@ -440,15 +498,45 @@ module tb_wrapper
     check_vec("wso_o", 64'(wrp_wso), 64'(exp_wso), 64'(exp_wso_k), 1);
   endtask
 
-  // Next state at the rising edge from the pre-edge inputs.
-  task automatic model_step();
-    int mode;
-    int cell_idx;
+  // Parallel shift of every segment (core chain s inside segment s in INTEST).
+  task automatic model_parallel_shift(input logic with_core, inout logic [N_CELL-1:0] n_cell,
+                                      inout logic [N_CELL-1:0] n_cell_k);
+    int   cell_idx;
     logic carry;
     logic carry_k;
-    logic wbr_dr_op;
+    for (int s = 0; s < TAM_W; s++) begin
+      carry   = tb_wpi[s];
+      carry_k = 1'b1;
+      for (int i = 0; i < seg_len[s]; i++) begin
+        if (with_core && i == seg_nin[s]) begin
+          carry   = core_wrp_scan[s];
+          carry_k = 1'b1;
+        end
+        cell_idx = seg_cell[s][i];
+        n_cell[cell_idx] = carry;
+        n_cell_k[cell_idx] = carry_k;
+        carry = m_cell[cell_idx];
+        carry_k = m_cell_k[cell_idx];
+      end
+    end
+  endtask
+
+  // Next state at the rising edge from the pre-edge inputs: the WIR actions
+  // (first match), the strobe table of the instruction in force, then one step
+  // of each select pair toward the opcode register's instruction.
+  task automatic model_step();
+    int mode;
+    int target;
+    logic wsc_dr_capture;  // data-register WSC strobes after their own priority
+    logic wsc_dr_shift;
+    logic wsc_dr_update;
+    logic wbr_capture;
+    logic wbr_shift;
+    logic wbr_update;
+    logic [1:0] n_out_pair;
+    logic [1:0] n_in_pair;
     logic [3:0] n_wir_shift;
-    logic [3:0] n_wir_upd;
+    logic [3:0] n_wir_op;
     logic n_wby;
     logic n_wby_k;
     logic [TAM_W-1:0] n_bypass;
@@ -457,9 +545,10 @@ module tb_wrapper
     logic [N_CELL-1:0] n_cell_k;
     logic [N_CELL-1:0] n_upd;
     logic [N_CELL-1:0] n_upd_k;
-    mode = mode_of(m_wir_upd);
+    logic wir_update;
+    mode = m_mode;
     n_wir_shift = m_wir_shift;
-    n_wir_upd = m_wir_upd;
+    n_wir_op = m_wir_op;
     n_wby = m_wby;
     n_wby_k = m_wby_k;
     n_bypass = m_bypass;
@@ -468,117 +557,97 @@ module tb_wrapper
     n_cell_k = m_cell_k;
     n_upd = m_upd;
     n_upd_k = m_upd_k;
-    wbr_dr_op = 1'b0;
-    // WSC, first match wins
+    wir_update = 1'b0;
+    // WIR, first match wins
     if (!tb_wsc.wrstn) begin
       n_wir_shift = 4'h0;
-      n_wir_upd = 4'h0;
-      n_upd = safe_upd;
-      n_upd_k = '1;
+      n_wir_op = 4'h0;
     end else if (tb_wsc.select_wir) begin
-      if (tb_wsc.capture_wr) n_wir_shift = m_wir_upd;
+      if (tb_wsc.capture_wr) n_wir_shift = m_wir_op;
       else if (tb_wsc.shift_wr) n_wir_shift = {tb_wsi, m_wir_shift[3:1]};
-      else if (tb_wsc.update_wr) n_wir_upd = m_wir_shift;
-    end else if (mode == MD_EXTEST) begin
-      wbr_dr_op = tb_wsc.capture_wr || tb_wsc.shift_wr || tb_wsc.update_wr;
-      if (tb_wsc.capture_wr) begin
-        for (int jj = 0; jj < N_IN; jj++) begin
-          n_cell[jj]   = tb_chip_func[cell_bit[jj]];
-          n_cell_k[jj] = 1'b1;
-        end
-      end else if (tb_wsc.shift_wr) begin
-        n_cell[ser_order[0]]   = tb_wsi;
-        n_cell_k[ser_order[0]] = 1'b1;
-        for (int q = 1; q < N_CELL; q++) begin
-          n_cell[ser_order[q]]   = m_cell[ser_order[q-1]];
-          n_cell_k[ser_order[q]] = m_cell_k[ser_order[q-1]];
-        end
-      end else if (tb_wsc.update_wr) begin
-        for (int cc = N_IN; cc < N_CELL; cc++) begin
-          n_upd[cc]   = m_cell[cc];
-          n_upd_k[cc] = m_cell_k[cc];
-        end
+      else if (tb_wsc.update_wr) begin
+        n_wir_op   = m_wir_shift;
+        wir_update = 1'b1;
       end
-      // WBY is not the selected register: its value is not specified
-      if (tb_wsc.capture_wr || tb_wsc.shift_wr) n_wby_k = 1'b0;
-    end else begin
-      if (tb_wsc.capture_wr) begin
+    end
+    wsc_dr_capture = tb_wsc.wrstn && !tb_wsc.select_wir && tb_wsc.capture_wr;
+    wsc_dr_shift = tb_wsc.wrstn && !tb_wsc.select_wir && !tb_wsc.capture_wr && tb_wsc.shift_wr;
+    wsc_dr_update = tb_wsc.wrstn && !tb_wsc.select_wir && !tb_wsc.capture_wr &&
+        !tb_wsc.shift_wr && tb_wsc.update_wr;
+    // WBY in every instruction but EXTEST and the intermediate clock
+    if (mode != MD_EXTEST && mode != MD_TRANSIT) begin
+      if (wsc_dr_capture) begin
         n_wby   = 1'b0;
         n_wby_k = 1'b1;
-      end else if (tb_wsc.shift_wr) begin
+      end else if (wsc_dr_shift) begin
         n_wby   = tb_wsi;
         n_wby_k = 1'b1;
       end
     end
-    // WPC
-    if (tb_wpc != 3'b000) begin
-      if (wbr_dr_op) fail("testbench generator: WPC and WSC act on the WBR in one clock");
-      if (!tb_wsc.wrstn) begin
-        // WRSTN and a WPC strobe in one clock: the reset of the update stages
-        // wins; what the strobe does to the shift stages is left open.
-        if (mode == MD_INTEST || mode == MD_EXTEST) n_cell_k = '0;
-        else if (mode == MD_BYPASS && tb_wpc.shift) n_bypass_k = '0;
-      end else if (mode == MD_INTEST) begin
-        if (tb_wpc.shift) begin
-          for (int s = 0; s < TAM_W; s++) begin
-            carry   = tb_wpi[s];
-            carry_k = 1'b1;
-            for (int i = 0; i < seg_len[s]; i++) begin
-              if (i == seg_nin[s]) begin
-                carry   = core_wrp_scan[s];
-                carry_k = 1'b1;
-              end
-              cell_idx = seg_cell[s][i];
-              n_cell[cell_idx] = carry;
-              n_cell_k[cell_idx] = carry_k;
-              carry = m_cell[cell_idx];
-              carry_k = m_cell_k[cell_idx];
-            end
-          end
-        end else if (tb_wpc.capture) begin
-          for (int cc = N_IN; cc < N_CELL; cc++) begin
-            n_cell[cc]   = core_wrp_func[cell_bit[cc]];
-            n_cell_k[cc] = 1'b1;
-          end
-        end
-      end else if (mode == MD_EXTEST) begin
-        if (tb_wpc.shift) begin
-          for (int s = 0; s < TAM_W; s++) begin
-            carry   = tb_wpi[s];
-            carry_k = 1'b1;
-            for (int i = 0; i < seg_len[s]; i++) begin
-              cell_idx = seg_cell[s][i];
-              n_cell[cell_idx] = carry;
-              n_cell_k[cell_idx] = carry_k;
-              carry = m_cell[cell_idx];
-              carry_k = m_cell_k[cell_idx];
-            end
-          end
-        end else if (tb_wpc.capture) begin
+    case (mode)
+      MD_EXTEST: begin
+        // both ports merged: capture, then shift, then update
+        wbr_capture = wsc_dr_capture || tb_wpc.capture;
+        wbr_shift   = wsc_dr_shift || tb_wpc.shift;
+        wbr_update  = wsc_dr_update || tb_wpc.update;
+        if (wbr_capture) begin
           for (int jj = 0; jj < N_IN; jj++) begin
             n_cell[jj]   = tb_chip_func[cell_bit[jj]];
             n_cell_k[jj] = 1'b1;
           end
-        end else if (tb_wpc.update) begin
+        end else if (wbr_shift && wsc_dr_shift) begin
+          n_cell[ser_order[0]]   = tb_wsi;
+          n_cell_k[ser_order[0]] = 1'b1;
+          for (int q = 1; q < N_CELL; q++) begin
+            n_cell[ser_order[q]]   = m_cell[ser_order[q-1]];
+            n_cell_k[ser_order[q]] = m_cell_k[ser_order[q-1]];
+          end
+        end else if (wbr_shift) begin
+          model_parallel_shift(1'b0, n_cell, n_cell_k);
+        end else if (wbr_update) begin
           for (int cc = N_IN; cc < N_CELL; cc++) begin
             n_upd[cc]   = m_cell[cc];
             n_upd_k[cc] = m_cell_k[cc];
           end
         end
-      end else if (mode == MD_BYPASS) begin
+      end
+      MD_INTEST: begin
+        if (tb_wpc.capture) begin
+          for (int cc = N_IN; cc < N_CELL; cc++) begin
+            n_cell[cc]   = core_wrp_func[cell_bit[cc]];
+            n_cell_k[cc] = 1'b1;
+          end
+        end else if (tb_wpc.shift) begin
+          model_parallel_shift(1'b1, n_cell, n_cell_k);
+        end
+      end
+      MD_BYPASS: begin
         if (tb_wpc.shift) begin
           n_bypass   = tb_wpi;
           n_bypass_k = '1;
         end
       end
+      default: ;
+    endcase
+    // WRSTN beats an update
+    if (!tb_wsc.wrstn) begin
+      n_upd   = safe_upd;
+      n_upd_k = '1;
     end
-    if (n_wir_upd != m_wir_upd || (tb_wsc.select_wir && tb_wsc.update_wr && tb_wsc.wrstn &&
-                                   !tb_wsc.capture_wr && !tb_wsc.shift_wr)) begin
-      cov_mode_change[mode][mode_of(n_wir_upd)]++;
-      if (tb_wsc.wrstn) cov_op_loaded[n_wir_upd]++;
+    // select pairs, one step toward the target
+    target = mode_of(n_wir_op);
+    n_out_pair = pair_step({m_os, m_ou}, out_pair_of(target));
+    n_in_pair = pair_step({m_is, m_ic}, in_pair_of(target));
+    if (n_wir_op != m_wir_op || wir_update) begin
+      if (mode != MD_TRANSIT) cov_mode_change[mode][target]++;
+      if (tb_wsc.wrstn) cov_op_loaded[n_wir_op]++;
     end
     m_wir_shift = n_wir_shift;
-    m_wir_upd = n_wir_upd;
+    m_wir_op = n_wir_op;
+    {m_os, m_ou} = n_out_pair;
+    {m_is, m_ic} = n_in_pair;
+    if (n_out_pair == out_pair_of(target) && n_in_pair == in_pair_of(target)) m_mode = target;
+    else m_mode = MD_TRANSIT;
     m_wby = n_wby;
     m_wby_k = n_wby_k;
     m_bypass = n_bypass;
@@ -590,17 +659,27 @@ module tb_wrapper
   endtask
 
   task automatic cover_sample();
-    int mode;
     int strobes;
-    mode = mode_of(m_wir_upd);
-    strobes = int'(tb_wsc.capture_wr) + int'(tb_wsc.shift_wr) + int'(tb_wsc.update_wr);
+    logic [2:0] wsc_dr;
+    logic [2:0] wpc_bits;
+    wpc_bits = tb_wpc;
+    strobes  = int'(tb_wsc.capture_wr) + int'(tb_wsc.shift_wr) + int'(tb_wsc.update_wr);
+    wsc_dr   = tb_wsc.select_wir ? 3'b000 : {tb_wsc.capture_wr, tb_wsc.shift_wr, tb_wsc.update_wr};
     if (strobes >= 2) cov_wsc_multi++;
     if (!tb_wsc.wrstn && strobes >= 1) cov_wrstn_strobe++;
     if (tb_wsc.wrstn) begin
-      if (tb_wpc.shift) cov_wpc[mode][0]++;
-      if (tb_wpc.capture) cov_wpc[mode][1]++;
-      if (tb_wpc.update) cov_wpc[mode][2]++;
-      if ((mode == MD_NORMAL || mode == MD_ISOLATE) && tb_wpc != 3'b000) cov_wpc_ignored++;
+      if (tb_wpc.shift) cov_wpc[m_mode][0]++;
+      if (tb_wpc.capture) cov_wpc[m_mode][1]++;
+      if (tb_wpc.update) cov_wpc[m_mode][2]++;
+      if ((m_mode == MD_NORMAL || m_mode == MD_ISOLATE) && tb_wpc != 3'b000) cov_wpc_ignored++;
+      if (m_mode != MD_TRANSIT) cov_strobe[m_mode][wpc_bits][wsc_dr]++;
+    end else if (m_mode != MD_TRANSIT) cov_strobe_wrstn[m_mode][wpc_bits]++;
+    if (m_mode == MD_TRANSIT) begin
+      cov_transit_clock++;
+      if (tb_wpc != 3'b000 || (tb_wsc.wrstn && wsc_dr != 3'b000)) cov_transit_strobe++;
+      if (!tb_wsc.wrstn) cov_transit_wrstn++;
+      else if (tb_wsc.select_wir && tb_wsc.capture_wr) cov_transit_capture++;
+      else if (tb_wsc.select_wir && !tb_wsc.shift_wr && tb_wsc.update_wr) cov_transit_update++;
     end
   endtask
 
@@ -679,9 +758,16 @@ module tb_wrapper
     for (int i = 0; i < clocks; i++) clock(WSC_IDLE, rbit(), WPC_NONE, TAM_W'(rnd()));
   endtask
 
-  task automatic wir_load(input logic [3:0] opcode);
+  task automatic wir_shift_in(input logic [3:0] opcode);
     for (int i = 0; i < 4; i++) clock(mk_wsc(1, 1, 0, 0, 1), opcode[i], WPC_NONE, TAM_W'(rnd()));
+  endtask
+
+  // Shift and update an opcode, then wait out the intermediate clock of a
+  // two-edge change, so the new instruction is in force on return.
+  task automatic wir_load(input logic [3:0] opcode);
+    wir_shift_in(opcode);
     clock(mk_wsc(1, 0, 0, 1, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+    if (m_mode == MD_TRANSIT) idle(1);
   endtask
 
   task automatic wir_read(output logic [3:0] opcode, input logic [3:0] shift_in);
@@ -700,6 +786,7 @@ module tb_wrapper
   endtask
 
   task automatic pin_reset(input int clocks);
+    if (m_mode == MD_TRANSIT) cov_transit_rst++;
     rst_n = 1'b0;
     #2;
     tb_wsc = WSC_IDLE;
@@ -740,7 +827,7 @@ module tb_wrapper
     wsc_t wsc;
     wpc_t wpc;
     int   mode;
-    mode = mode_of(m_wir_upd);
+    mode = m_mode;
     choice = rnd_below(100);
     wsc = WSC_IDLE;
     if (choice < 10 && wir_ops >= 1) wsc = mk_wsc(1, 1, 0, 0, 1);
@@ -1129,7 +1216,7 @@ module tb_wrapper
   task automatic wrstn_pulse(input wsc_t wsc, input wpc_t wpc);
     wsc.wrstn = 1'b0;
     for (int i = 0; i < WRSTN_CLOCKS; i++) clock(wsc, rbit(), wpc, TAM_W'(rnd()));
-    if (mode_of(m_wir_upd) != MD_NORMAL) fail("model not NORMAL after WRSTN");
+    if (m_mode != MD_NORMAL) fail("model not NORMAL after WRSTN");
     if (wrp_chip_func !== core_wrp_func || wrp_core_func !== tb_chip_func)
       fail("not NORMAL right after WRSTN");
   endtask
@@ -1224,7 +1311,7 @@ module tb_wrapper
     logic [3:0] ops[2];
     phase = "wsc_multi_strobe";
     for (int i = 0; i < 1500; i++) begin
-      mode = mode_of(m_wir_upd);
+      mode = m_mode;
       wsc = wsc_t'(5'(rnd()));
       wsc.wrstn = (rnd_below(12) != 0);
       case (rnd_below(
@@ -1282,7 +1369,7 @@ module tb_wrapper
     int   mode;
     phase = "long_random";
     for (int i = 0; i < LONG_CLOCKS; i++) begin
-      mode   = mode_of(m_wir_upd);
+      mode   = m_mode;
       choice = rnd_below(1000);
       if (choice < 3) begin
         tb_wpc = (rnd_below(2) != 0) ? mk_wpc(1, 0, 0) : WPC_NONE;
@@ -1302,6 +1389,332 @@ module tb_wrapper
       end else begin
         random_clock(2);
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Glitch-free mode change: every ordered pair of instructions, with every
+  // kind of strobe, a second UpdateWR, WRSTN, CaptureWR and rst_n in the
+  // intermediate clock
+  // ---------------------------------------------------------------------------
+  localparam int N_PAIR_OPS = 6;
+  localparam int N_VARIANTS = 6;
+  // NORMAL, INTEST, EXTEST, ISOLATE, BYPASS and an undefined opcode
+  function automatic logic [3:0] pair_op(input int index);
+    case (index)
+      0: return OP_NORMAL;
+      1: return OP_INTEST;
+      2: return OP_EXTEST;
+      3: return OP_ISOLATE;
+      4: return OP_BYPASS;
+      default: return 4'h9;
+    endcase
+  endfunction
+  int unsigned cov_pair[N_PAIR_OPS][N_PAIR_OPS][N_VARIANTS];
+  int unsigned cov_pair_rand;
+  logic [N_CELL-1:0] safe_cell;  // safe value of each cell's port
+
+  // EXTEST over WPI: every input cell and every update stage away from its
+  // port's safe value, so each source of a functional mux differs from safe.
+  task automatic prepare_cells();
+    logic [TAM_W-1:0] wpi;
+    int position;
+    wir_load(OP_EXTEST);
+    for (int b = 0; b < MAX_SEG; b++) begin
+      for (int s = 0; s < TAM_W; s++) begin
+        position = MAX_SEG - 1 - b;
+        if (position < seg_len[s]) wpi[s] = ~safe_cell[seg_cell[s][position]];
+        else wpi[s] = rbit();
+      end
+      clock(WSC_IDLE, rbit(), mk_wpc(1, 0, 0), wpi);
+    end
+    clock(WSC_IDLE, rbit(), mk_wpc(0, 0, 1), TAM_W'(rnd()));
+    if (!cells_prepared()) fail("testbench: WBR cells not prepared");
+  endtask
+
+  function automatic logic cells_prepared();
+    logic prepared;
+    prepared = 1'b1;
+    for (int c = 0; c < N_CELL; c++) begin
+      if (c < N_IN && (!m_cell_k[c] || m_cell[c] == safe_cell[c])) prepared = 1'b0;
+      if (c >= N_IN && (!m_upd_k[c] || m_upd[c] == safe_cell[c])) prepared = 1'b0;
+    end
+    return prepared;
+  endfunction
+
+  // From the functional select-change table: the muxes that change in two edges.
+  function automatic logic out_two_edge(input int from, input int to);
+    return (from == MD_EXTEST && (to == MD_INTEST || to == MD_ISOLATE)) ||
+        (to == MD_EXTEST && (from == MD_INTEST || from == MD_ISOLATE));
+  endfunction
+
+  function automatic logic in_two_edge(input int from, input int to);
+    return (from == MD_INTEST && (to == MD_EXTEST || to == MD_ISOLATE)) ||
+        (to == MD_INTEST && (from == MD_EXTEST || from == MD_ISOLATE));
+  endfunction
+
+  // Sources of the instruction table with prepared cells (update stages and
+  // input cells hold the complement of the safe values).
+  task automatic check_sources(input int mode, input string what);
+    logic expected;
+    for (int i = 0; i < OUT_W; i++) begin
+      if (OUT_EXCLUDE[i] || mode == MD_NORMAL || mode == MD_BYPASS) expected = core_wrp_func[i];
+      else if (mode == MD_EXTEST) expected = ~OUT_SAFE[i];
+      else expected = OUT_SAFE[i];
+      if (wrp_chip_func[i] !== expected)
+        fail($sformatf(
+             "%s: tile output bit %0d is %b, expected %b (%s source)",
+             what,
+             i,
+             wrp_chip_func[i],
+             expected,
+             mode_name(
+                 mode
+             )
+             ));
+    end
+    for (int i = 0; i < IN_W; i++) begin
+      if (IN_EXCLUDE[i] || mode == MD_NORMAL || mode == MD_BYPASS) expected = tb_chip_func[i];
+      else if (mode == MD_INTEST) expected = ~IN_SAFE[i];
+      else expected = IN_SAFE[i];
+      if (wrp_core_func[i] !== expected)
+        fail($sformatf(
+             "%s: core input bit %0d is %b, expected %b (%s source)",
+             what,
+             i,
+             wrp_core_func[i],
+             expected,
+             mode_name(
+                 mode
+             )
+             ));
+    end
+  endtask
+
+  // The intermediate clock of a two-edge change. In every two-edge change of
+  // the table the mux that changes in one edge or not at all keeps the safe
+  // value, so every cell-backed output is at its safe value; core clock and
+  // scan enable are 0 and WPO is 0.
+  task automatic check_intermediate(input string what);
+    for (int i = 0; i < OUT_W; i++) begin
+      if (!OUT_EXCLUDE[i] && wrp_chip_func[i] !== OUT_SAFE[i])
+        fail($sformatf("%s: tile output bit %0d not safe in the intermediate clock", what, i));
+      if (OUT_EXCLUDE[i] && wrp_chip_func[i] !== core_wrp_func[i])
+        fail($sformatf("%s: excluded tile output bit %0d does not pass through", what, i));
+    end
+    for (int i = 0; i < IN_W; i++) begin
+      if (!IN_EXCLUDE[i] && wrp_core_func[i] !== IN_SAFE[i])
+        fail($sformatf("%s: core input bit %0d not safe in the intermediate clock", what, i));
+      if (IN_EXCLUDE[i] && wrp_core_func[i] !== tb_chip_func[i])
+        fail($sformatf("%s: excluded core input bit %0d does not pass through", what, i));
+    end
+    if (wrp_core_clk_en !== 1'b0 || wrp_core_scan_en !== 1'b0)
+      fail($sformatf("%s: core clock or scan enable not 0 in the intermediate clock", what));
+    if (wrp_wpo !== '0) fail($sformatf("%s: WPO not 0 in the intermediate clock", what));
+  endtask
+
+  task automatic check_normal(input string what);
+    if (m_mode != MD_NORMAL) fail($sformatf("%s: model not NORMAL", what));
+    if (wrp_chip_func !== core_wrp_func || wrp_core_func !== tb_chip_func)
+      fail($sformatf("%s: not NORMAL", what));
+  endtask
+
+  // variant 0: plain change, random WPC and data-register WSC strobes in the
+  //            intermediate clock (ignored) or in the first clock of B (acting)
+  // variant 1: a second UpdateWR (same opcode) in the intermediate clock
+  // variant 2: WRSTN low in the intermediate clock, with any other strobe
+  // variant 3: CaptureWR in the UpdateWR clock (wins, reads A), in the
+  //            intermediate clock (reads B) and after the change (B)
+  // variant 4: a WIR shift in the intermediate clock, the next change right after
+  // variant 5: rst_n asserted in the intermediate clock
+  task automatic pair_run(input logic [3:0] from_op, input logic [3:0] to_op, input int variant);
+    int from;
+    int to;
+    logic two_edge;
+    logic [3:0] readback;
+    logic [3:0] next_op;
+    string what;
+    wsc_t wsc;
+    from = mode_of(from_op);
+    to = mode_of(to_op);
+    two_edge = out_two_edge(from, to) || in_two_edge(from, to);
+    what = $sformatf("%h to %h, variant %0d", from_op, to_op, variant);
+    if (!cells_prepared()) prepare_cells();
+    wir_load(from_op);
+    // WBY takes a new bit: WSO shows it in the intermediate clock
+    if (from != MD_EXTEST) clock(mk_wsc(0, 1, 0, 0, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+    wir_shift_in(to_op);
+    case (variant)
+      0: begin
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+        if (two_edge) check_intermediate(what);
+        else check_sources(to, {what, ", after the UpdateWR edge"});
+        if ((m_mode == MD_TRANSIT) != two_edge)
+          fail($sformatf("testbench: model and select table disagree on %s", what));
+        wsc = mk_wsc(0, rbit(), rbit(), rbit(), 1);
+        clock(wsc, rbit(), wpc_t'(3'(rnd())), TAM_W'(rnd()));
+        if (two_edge) check_sources(to, {what, ", after the second edge"});
+      end
+      1: begin
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), (rnd_below(4) == 0) ? wpc_t'(3'(rnd())) : WPC_NONE,
+              TAM_W'(rnd()));
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), wpc_t'(3'(rnd())), TAM_W'(rnd()));
+        if (m_mode != to) fail($sformatf("%s: model not settled after a second UpdateWR", what));
+      end
+      2: begin
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), (rnd_below(4) == 0) ? wpc_t'(3'(rnd())) : WPC_NONE,
+              TAM_W'(rnd()));
+        wsc = wsc_t'(5'(rnd()));
+        wsc.wrstn = 1'b0;
+        clock(wsc, rbit(), wpc_t'(3'(rnd())), TAM_W'(rnd()));
+        idle(1);
+        check_normal({what, ", two edges after WRSTN"});
+      end
+      3: begin
+        clock(mk_wsc(1, 0, 1, 1, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+        for (int i = 0; i < 4; i++) begin
+          clock(mk_wsc(1, 1, 0, 0, 1), to_op[i], WPC_NONE, TAM_W'(rnd()));
+          readback[i] = last_wso;
+        end
+        if (readback !== from_op)
+          fail($sformatf(
+               "%s: CaptureWR in the UpdateWR clock reads %h, expected %h", what, readback, from_op
+               ));
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+        clock(mk_wsc(1, 0, 1, 0, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+        for (int i = 0; i < 4; i++) begin
+          clock(mk_wsc(1, 1, 0, 0, 1), to_op[i], WPC_NONE, TAM_W'(rnd()));
+          readback[i] = last_wso;
+        end
+        if (readback !== to_op)
+          fail(
+              $sformatf(
+              "%s: CaptureWR in the intermediate clock reads %h, expected %h", what, readback, to_op
+              ));
+        wir_expect(to_op, {what, ", after the change"});
+      end
+      4: begin
+        next_op = pair_op(rnd_below(N_PAIR_OPS));
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), wpc_t'(3'(rnd())), TAM_W'(rnd()));
+        // ShiftWR beats an UpdateWR in the same clock
+        for (int i = 0; i < 4; i++)
+        clock(mk_wsc(1, 1, 0, rbit(), 1), next_op[i], WPC_NONE, TAM_W'(rnd()));
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+      end
+      default: begin
+        clock(mk_wsc(1, 0, 0, 1, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+        tb_wpc = wpc_t'(3'(rnd()));
+        tb_wsc = wsc_t'(5'(rnd()));
+        pin_reset(1);
+        check_normal({what, ", after rst_n"});
+      end
+    endcase
+    idle(3);
+  endtask
+
+  task automatic test_mode_pairs();
+    logic [3:0] undefined_op;
+    logic [3:0] instr_op;
+    for (int from = 0; from < N_PAIR_OPS; from ++) begin
+      for (int to = 0; to < N_PAIR_OPS; to++) begin
+        for (int v = 0; v < N_VARIANTS; v++) begin
+          phase = $sformatf("pair_%h_%h_v%0d", pair_op(from), pair_op(to), v);
+          pair_run(pair_op(from), pair_op(to), v);
+          cov_pair[from][to][v]++;
+        end
+      end
+    end
+    // a few random undefined opcodes (companion and spare codes) to and from
+    // each instruction
+    for (int n = 0; n < 3; n++) begin
+      undefined_op = 4'(4 + rnd_below(11));
+      for (int k = 0; k < 5; k++) begin
+        instr_op = pair_op(k);
+        phase = $sformatf("pair_rand_%h_%h", instr_op, undefined_op);
+        pair_run(instr_op, undefined_op, rnd_below(N_VARIANTS));
+        phase = $sformatf("pair_rand_%h_%h", undefined_op, instr_op);
+        pair_run(undefined_op, instr_op, rnd_below(N_VARIANTS));
+        cov_pair_rand += 2;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Strobe priority: every WPC vector with every data-register WSC vector in
+  // each instruction, and every WPC vector with WRSTN low
+  // ---------------------------------------------------------------------------
+  // Shift the registers the instruction opens to WPI/WPO out, so the lockstep
+  // model sees every cell (WSO shows WBY outside EXTEST).
+  task automatic observe_registers(input int mode);
+    int length;
+    length = 1;
+    if (mode == MD_EXTEST) length = MAX_SEG;
+    if (mode == MD_INTEST) begin
+      for (int s = 0; s < TAM_W; s++)
+      if (seg_len[s] + core_len(s) > length) length = seg_len[s] + core_len(s);
+    end
+    for (int i = 0; i < length; i++) begin
+      clock(WSC_IDLE, rbit(), (mode == MD_EXTEST || mode == MD_INTEST) ? mk_wpc(1, 0, 0) : WPC_NONE,
+            TAM_W'(rnd()));
+    end
+  endtask
+
+  task automatic test_strobe_priority();
+    logic [3:0] ops[N_MODES];
+    int order[64];
+    int pick;
+    int swap;
+    int mode;
+    wsc_t wsc;
+    logic [5:0] combo;
+    // INTEST first and EXTEST last: an update stage changed where it must not
+    // shows on the tile outputs once EXTEST is loaded
+    ops[0] = OP_INTEST;
+    ops[1] = OP_BYPASS;
+    ops[2] = OP_NORMAL;
+    ops[3] = OP_ISOLATE;
+    ops[4] = OP_EXTEST;
+    for (int n = 0; n < N_MODES; n++) begin
+      mode  = mode_of(ops[n]);
+      phase = $sformatf("strobes_%s", mode_name(mode));
+      wir_load(ops[n]);
+      if (mode != MD_EXTEST) clock(mk_wsc(0, 1, 0, 0, 1), rbit(), WPC_NONE, TAM_W'(rnd()));
+      observe_registers(mode);
+      for (int i = 0; i < 64; i++) order[i] = i;
+      for (int i = 63; i > 0; i--) begin
+        pick = rnd_below(i + 1);
+        swap = order[i];
+        order[i] = order[pick];
+        order[pick] = swap;
+      end
+      for (int i = 0; i < 64; i++) begin
+        // combo[5:3]: WPC shift, capture, update; combo[2:0]: CaptureWR,
+        // ShiftWR, UpdateWR with select_wir low
+        combo = 6'(order[i]);
+        clock(mk_wsc(0, combo[1], combo[2], combo[0], 1), rbit(), wpc_t'(combo[5:3]),
+              TAM_W'(rnd()));
+        observe_registers(mode);
+      end
+      phase = $sformatf("strobes_wrstn_%s", mode_name(mode));
+      for (int w = 0; w < 8; w++) begin
+        wsc = wsc_t'(5'(rnd()));
+        wsc.wrstn = 1'b0;
+        clock(wsc, rbit(), wpc_t'(3'(w)), TAM_W'(rnd()));
+        wir_load(ops[n]);
+        observe_registers(mode);
+      end
+    end
+  endtask
+
+  // Any WSC vector with any WPC vector: random mode changes, strobes in
+  // intermediate clocks, WRSTN one clock in ten.
+  task automatic test_strobe_random();
+    wsc_t wsc;
+    phase = "strobe_random";
+    for (int i = 0; i < 1200; i++) begin
+      wsc = wsc_t'(5'(rnd()));
+      wsc.wrstn = (rnd_below(10) != 0);
+      clock(wsc, rbit(), wpc_t'(3'(rnd())), TAM_W'(rnd()));
     end
   endtask
 
@@ -1339,10 +1752,33 @@ module tb_wrapper
     if (cov_extest_serial_checked == 0) fail("cover: no EXTEST serial check");
     if (cov_extest_parallel_checked == 0) fail("cover: no EXTEST parallel check");
     if (cov_bypass_checked == 0) fail("cover: no bypass register check");
+    for (int from = 0; from < N_PAIR_OPS; from ++)
+      for (int to = 0; to < N_PAIR_OPS; to++)
+        for (int v = 0; v < N_VARIANTS; v++)
+          if (cov_pair[from][to][v] == 0)
+            fail($sformatf(
+                 "cover: change %h to %h, variant %0d not run", pair_op(from), pair_op(to), v));
+    if (cov_pair_rand == 0) fail("cover: no change to or from a random undefined opcode");
+    for (int m = 0; m < N_MODES; m++) begin
+      for (int w = 0; w < 8; w++) begin
+        for (int d = 0; d < 8; d++)
+        if (cov_strobe[m][w][d] == 0)
+          fail($sformatf("cover: WPC %b with WSC %b never seen in %s", 3'(w), 3'(d), mode_name(m)));
+        if (cov_strobe_wrstn[m][w] == 0)
+          fail($sformatf("cover: WPC %b with WRSTN never seen in %s", 3'(w), mode_name(m)));
+      end
+    end
+    if (cov_transit_clock == 0 || cov_transit_strobe == 0 || cov_transit_update == 0 ||
+        cov_transit_wrstn == 0 || cov_transit_capture == 0 || cov_transit_rst == 0)
+      fail("cover: an intermediate-clock event was never seen");
     $display(
         "COVER: wsc_multi=%0d wrstn_strobe=%0d wpc_ignored=%0d intest_captures=%0d example=%0d",
         cov_wsc_multi, cov_wrstn_strobe, cov_wpc_ignored, cov_intest_capture_checked,
         cov_example_checked);
+    $display(
+        "COVER: transit clocks=%0d strobes=%0d second_update=%0d wrstn=%0d capture=%0d rst=%0d pairs_rand=%0d",
+        cov_transit_clock, cov_transit_strobe, cov_transit_update, cov_transit_wrstn,
+        cov_transit_capture, cov_transit_rst, cov_pair_rand);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1360,6 +1796,8 @@ module tb_wrapper
     traffic_en = 1'b1;
     build_maps();
     for (int i = 0; i < N_CELL; i++) safe_upd[i] = (i >= N_IN) ? OUT_SAFE[cell_bit[i]] : 1'b0;
+    for (int i = 0; i < N_CELL; i++)
+    safe_cell[i] = (i >= N_IN) ? OUT_SAFE[cell_bit[i]] : IN_SAFE[cell_bit[i]];
     rst_n = 1'b0;
     tb_core_rst_n = 1'b0;
     tb_wsc = WSC_IDLE;
@@ -1385,6 +1823,9 @@ module tb_wrapper
     test_resets();
     test_bad_input();
     test_long_random();
+    test_mode_pairs();
+    test_strobe_priority();
+    test_strobe_random();
     phase = "covers";
     check_covers();
     if (err_count != 0) $fatal(1, "%0d errors", err_count);
