@@ -902,8 +902,8 @@ RUN_END, the done map and the DONE interrupt status are set:
    * - with stalls
      - the above plus STALL_CYCLES
    * - run stopped on a fail
-     - ``N_TILES + k + 2 * TAM_LATENCY + 5`` (plus STALL_CYCLES), k the
-       failing slot's index (see Stop on fail below)
+     - ``N_TILES + k + 2 * TAM_LATENCY + 5`` (plus the stall clocks before
+       ``If``), k the failing slot's index (see Stop on fail below)
 
 RUN_CYCLES holds the number of edges after E0 up to and including the end
 edge (it saturates at 2^32 - 1). No lost slot happens while the read latency,
@@ -941,8 +941,9 @@ with the stop map set to the active map (every active tile reads failed or
 stopped, none passed; see The checker). With no stall before the failing slot,
 ``If = I0 + k``, where ``k = N_TILES * (Lp * p + b) + t`` counts the slots
 before it (pattern p, beat b, tile t, ``Lp`` = L + 1 inward, L + 2 outward),
-so RUN_CYCLES = ``N_TILES + k + 2 * TAM_LATENCY + 5``; stalls before S add
-STALL_CYCLES. The stop is taken only while the issue stage still has slots to
+so RUN_CYCLES = ``N_TILES + k + 2 * TAM_LATENCY + 5``; stalls before If add
+their clocks. STALL_CYCLES also counts a stall between If and S, which does
+not move S. The stop is taken only while the issue stage still has slots to
 issue (S <= the edge at which the run's last slot would issue, which is then
 not issued); a failing compare at a later edge (the failing slot is one of
 the run's last ``TAM_LATENCY + 2`` slots) is not a stop: the run completes at

@@ -1,6 +1,6 @@
-// herd-tam shared checker: masked compare of each sampled slot, per-tile
-// context read-modify-write (one update a clock), summary maps and the
-// diagnosis read port.
+// herd-tam shared checker: masked compare of each sampled slot, the stop
+// request for stop on fail, per-tile context read-modify-write (one update a
+// clock, FAIL_SKIP for the fail walk), summary maps and the diagnosis port.
 module herd_tam_checker
   import herd_tam_pkg::*;
 #(
@@ -16,12 +16,15 @@ module herd_tam_checker
     input  logic                   seq_run_busy_i,
     input  logic                   seq_run_end_i,
     input  logic                   seq_run_aborted_i,
+    input  logic                   seq_run_stopped_i,
+    output logic                   chk_seq_fail_o,
     input  logic     [        5:0] regs_diag_index_i,
     output ctx_t                   chk_diag_ctx_o,
     output logic     [N_TILES-1:0] chk_active_map_o,
     output logic     [N_TILES-1:0] chk_fail_map_o,
     output logic     [N_TILES-1:0] chk_abort_map_o,
-    output logic     [N_TILES-1:0] chk_done_map_o
+    output logic     [N_TILES-1:0] chk_done_map_o,
+    output logic     [N_TILES-1:0] chk_stop_map_o
 );
 
   localparam int unsigned AW = $clog2(N_TILES);
@@ -34,6 +37,8 @@ module herd_tam_checker
   //   merge in the clock ending at I+3+TL, written at that edge
   // A tile's next visit issues N_TILES >= 4 clocks later, so its read at
   // I+N_TILES+2+TL comes N_TILES-1 edges after this write: no forwarding.
+  // The compare's fail bits also go to the sequencer in the clock ending at
+  // I+2+TL, for stop on fail.
   // ---------------------------------------------------------------------------
   logic                cmp_en_s1;
   logic  [        7:0] fail_s1;
@@ -56,11 +61,14 @@ module herd_tam_checker
   logic                fail_any_s2;
   ctx_t                ctx_old_s2;
   ctx_t                ctx_merged;
+  logic                fail_record_s2;
+  logic  [       15:0] fail_skip_q;
 
   logic  [N_TILES-1:0] active_map_q;
   logic  [N_TILES-1:0] fail_map_q;
   logic  [N_TILES-1:0] abort_map_q;
   logic  [N_TILES-1:0] done_map_q;
+  logic  [N_TILES-1:0] stop_map_q;
 
   // ---------------------------------------------------------------------------
   // Compare (sample stage -> s2)
@@ -69,6 +77,9 @@ module herd_tam_checker
       (tam_chk_slot_i.kind == BEAT_SHIFT);
   assign fail_s1 = (tam_chk_wpo_i ^ tam_chk_slot_i.expected) & tam_chk_slot_i.mask &
       LANE_MASK & {8{cmp_en_s1}};
+
+  // The sequencer stops on this at the compare edge when stop on fail is on.
+  assign chk_seq_fail_o = (fail_s1 != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,8 +143,14 @@ module herd_tam_checker
   // ---------------------------------------------------------------------------
   // Merge and write (s2 -> RAM at I+3+TL)
   // ---------------------------------------------------------------------------
-  assign ctx_old_s2  = ctx_valid_rd_s2 ? ctx_t'(ram_rd_data) : '0;
+  assign ctx_old_s2 = ctx_valid_rd_s2 ? ctx_t'(ram_rd_data) : '0;
   assign fail_any_s2 = (chk_fail_s2 != '0);
+
+  // The old count is the number of earlier fails (exact below saturation), so
+  // the record lands on fail number FAIL_SKIP + 1; first_valid keeps it
+  // unique once the count saturates.
+  assign fail_record_s2 = fail_any_s2 && !ctx_old_s2.first_valid &&
+      (ctx_old_s2.fail_count == fail_skip_q);
 
   always_comb begin
     ctx_merged = ctx_old_s2;
@@ -142,12 +159,13 @@ module herd_tam_checker
         ctx_merged.fail_count = ctx_old_s2.fail_count + 1'b1;
       end
       ctx_merged.fail_union = ctx_old_s2.fail_union | chk_fail_s2;
-      if (!ctx_old_s2.fail) begin
-        ctx_merged.fail          = 1'b1;
-        ctx_merged.first_pattern = chk_slot_s2.pattern;
-        ctx_merged.first_beat    = chk_slot_s2.beat;
-        ctx_merged.first_mask    = chk_fail_s2;
-      end
+      ctx_merged.fail       = 1'b1;
+    end
+    if (fail_record_s2) begin
+      ctx_merged.first_valid   = 1'b1;
+      ctx_merged.first_pattern = chk_slot_s2.pattern;
+      ctx_merged.first_beat    = chk_slot_s2.beat;
+      ctx_merged.first_mask    = chk_fail_s2;
     end
   end
 
@@ -178,8 +196,10 @@ module herd_tam_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_map_q <= '0;
+      fail_skip_q  <= '0;
     end else if (regs_run_start_i) begin
       active_map_q <= regs_cfg_i.tile_mask[N_TILES-1:0];
+      fail_skip_q  <= regs_cfg_i.fail_skip;
     end
   end
 
@@ -193,16 +213,22 @@ module herd_tam_checker
     end
   end
 
+  // A stopped run tested no tile to the end: it sets the stop map, never the
+  // done map, so no tile of it reads passed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_map_q <= '0;
       done_map_q  <= '0;
+      stop_map_q  <= '0;
     end else if (regs_run_start_i) begin
       abort_map_q <= '0;
       done_map_q  <= '0;
+      stop_map_q  <= '0;
     end else if (seq_run_end_i) begin
       if (seq_run_aborted_i) begin
         abort_map_q <= active_map_q;
+      end else if (seq_run_stopped_i) begin
+        stop_map_q <= active_map_q;
       end else begin
         done_map_q <= active_map_q;
       end
@@ -213,6 +239,7 @@ module herd_tam_checker
   assign chk_fail_map_o = fail_map_q;
   assign chk_abort_map_o = abort_map_q;
   assign chk_done_map_o = done_map_q;
+  assign chk_stop_map_o = stop_map_q;
 
   // ---------------------------------------------------------------------------
   // Diagnosis window: DIAG_INDEX is addressed in the clock after it changes
@@ -222,8 +249,8 @@ module herd_tam_checker
   assign chk_diag_ctx_o = (diag_sel_s2 && !seq_run_busy_i && ctx_valid_rd_s2) ?
       ctx_t'(ram_rd_data) : '0;
 
-  // Only the tile mask of the configuration is the checker's; the s2 slot's
-  // expected value and mask are consumed in the compare stage.
+  // Only the tile mask and FAIL_SKIP of the configuration are the checker's;
+  // the s2 slot's expected value and mask are consumed in the compare stage.
   logic unused_checker_inputs;
   assign unused_checker_inputs = ^{regs_cfg_i, chk_slot_s2.expected, chk_slot_s2.mask};
 

@@ -2,7 +2,7 @@
 // over flop storage (read-before-write on a shared address), no reset.
 module herd_tam_ctx_ram #(
     parameter int unsigned DEPTH = 16,
-    parameter int unsigned WIDTH = 61
+    parameter int unsigned WIDTH = 62
 ) (
     input  logic                     clk,
     input  logic                     wr_en_i,

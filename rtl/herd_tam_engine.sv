@@ -98,6 +98,7 @@ module herd_tam_engine
   logic                       seq_run_busy;
   logic                       seq_run_end;
   logic                       seq_run_aborted;
+  logic                       seq_run_stopped;
   abort_cause_e               seq_abort_cause;
   logic         [       31:0] seq_run_cycles;
   logic         [       31:0] seq_stall_cycles;
@@ -109,7 +110,9 @@ module herd_tam_engine
   logic         [N_TILES-1:0] chk_fail_map;
   logic         [N_TILES-1:0] chk_abort_map;
   logic         [N_TILES-1:0] chk_done_map;
+  logic         [N_TILES-1:0] chk_stop_map;
   ctx_t                       chk_diag_ctx;
+  logic                       chk_seq_fail;
 
   // ---------------------------------------------------------------------------
   // Units
@@ -150,6 +153,7 @@ module herd_tam_engine
       .seq_run_busy_i        (seq_run_busy),
       .seq_run_end_i         (seq_run_end),
       .seq_run_aborted_i     (seq_run_aborted),
+      .seq_run_stopped_i     (seq_run_stopped),
       .seq_abort_cause_i     (seq_abort_cause),
       .seq_run_cycles_i      (seq_run_cycles),
       .seq_stall_cycles_i    (seq_stall_cycles),
@@ -160,6 +164,7 @@ module herd_tam_engine
       .chk_fail_map_i        (chk_fail_map),
       .chk_abort_map_i       (chk_abort_map),
       .chk_done_map_i        (chk_done_map),
+      .chk_stop_map_i        (chk_stop_map),
       .chk_diag_ctx_i        (chk_diag_ctx),
       .ser_busy_i            (ser_busy),
       .ser_dout_i            (ser_dout),
@@ -225,6 +230,7 @@ module herd_tam_engine
       .fetch_seq_valid_i (fetch_seq_valid),
       .fetch_err_i       (fetch_err),
       .fetch_timeout_i   (fetch_timeout),
+      .chk_seq_fail_i    (chk_seq_fail),
       .seq_fetch_pop_o   (seq_fetch_pop),
       .seq_fetch_stop_o  (seq_fetch_stop),
       .seq_tam_issue_o   (seq_tam_issue),
@@ -232,6 +238,7 @@ module herd_tam_engine
       .seq_run_busy_o    (seq_run_busy),
       .seq_run_end_o     (seq_run_end),
       .seq_run_aborted_o (seq_run_aborted),
+      .seq_run_stopped_o (seq_run_stopped),
       .seq_abort_cause_o (seq_abort_cause),
       .seq_run_cycles_o  (seq_run_cycles),
       .seq_stall_cycles_o(seq_stall_cycles)
@@ -266,12 +273,15 @@ module herd_tam_engine
       .seq_run_busy_i   (seq_run_busy),
       .seq_run_end_i    (seq_run_end),
       .seq_run_aborted_i(seq_run_aborted),
+      .seq_run_stopped_i(seq_run_stopped),
+      .chk_seq_fail_o   (chk_seq_fail),
       .regs_diag_index_i(regs_diag_index),
       .chk_diag_ctx_o   (chk_diag_ctx),
       .chk_active_map_o (chk_active_map),
       .chk_fail_map_o   (chk_fail_map),
       .chk_abort_map_o  (chk_abort_map),
-      .chk_done_map_o   (chk_done_map)
+      .chk_done_map_o   (chk_done_map),
+      .chk_stop_map_o   (chk_stop_map)
   );
 
 endmodule

@@ -226,8 +226,10 @@ module herd_tam_fetch
   assign fetch_seq_rec_o   = rec_t'(fifo_rd_data);
   assign fetch_seq_valid_o = fifo_rd_valid;
 
-  // The run mode and tile mask are the sequencer's and the checker's.
+  // The run mode, tile mask and FAIL_SKIP are the sequencer's and the checker's.
   logic unused_fetch_inputs;
-  assign unused_fetch_inputs = ^{regs_cfg_i.outward, regs_cfg_i.tile_mask, fifo_full};
+  assign unused_fetch_inputs = ^{
+    regs_cfg_i.outward, regs_cfg_i.stop_on_fail, regs_cfg_i.fail_skip, regs_cfg_i.tile_mask, fifo_full
+  };
 
 endmodule

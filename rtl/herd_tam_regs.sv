@@ -37,6 +37,7 @@ module herd_tam_regs
     input  logic                          seq_run_busy_i,
     input  logic                          seq_run_end_i,
     input  logic                          seq_run_aborted_i,
+    input  logic                          seq_run_stopped_i,
     input  abort_cause_e                  seq_abort_cause_i,
     input  logic         [          31:0] seq_run_cycles_i,
     input  logic         [          31:0] seq_stall_cycles_i,
@@ -49,6 +50,7 @@ module herd_tam_regs
     input  logic         [   N_TILES-1:0] chk_fail_map_i,
     input  logic         [   N_TILES-1:0] chk_abort_map_i,
     input  logic         [   N_TILES-1:0] chk_done_map_i,
+    input  logic         [   N_TILES-1:0] chk_stop_map_i,
     input  ctx_t                          chk_diag_ctx_i,
     // Serial controller status
     input  logic                          ser_busy_i,
@@ -106,6 +108,7 @@ module herd_tam_regs
   logic                          wr_tile_mask0;
   logic                          wr_tile_mask1;
   logic                          wr_fetch_timeout;
+  logic                          wr_fail_skip;
   logic                          wr_diag_index;
   logic                          wr_ser_cmd;
   logic                          wr_ser_din;
@@ -121,13 +124,15 @@ module herd_tam_regs
   logic                          irq_done_q;
   logic                          run_end_q;
   logic                          run_aborted_q;
+  logic                          run_stopped_q;
   abort_cause_e                  run_cause_q;
   logic         [          31:2] pat_base_q;
   logic         [     PAT_W-1:0] pat_count_q;
   logic         [    BEAT_W-1:0] shift_beats_q;
-  logic                          outward_q;
+  logic         [           1:0] run_mode_q;
   logic         [   N_TILES-1:0] tile_mask_q;
   logic         [          15:0] fetch_timeout_q;
+  logic         [          15:0] fail_skip_q;
   logic         [TILE_IDX_W-1:0] diag_index_q;
   ser_cmd_t                      ser_cmd_q;
   logic         [          31:0] ser_din_q;
@@ -145,9 +150,10 @@ module herd_tam_regs
   logic         [          31:2] wr_pat_base_value;
   logic         [     PAT_W-1:0] wr_pat_count_value;
   logic         [    BEAT_W-1:0] wr_shift_beats_value;
-  logic                          wr_run_mode_value;
+  logic         [           1:0] wr_run_mode_value;
   logic         [   N_TILES-1:0] wr_tile_mask_value;
   logic         [          15:0] wr_fetch_timeout_value;
+  logic         [          15:0] wr_fail_skip_value;
   logic         [TILE_IDX_W-1:0] wr_diag_index_value;
   logic         [          31:0] wr_ser_din_word;
   logic                          wr_wsc_sel_value;
@@ -159,6 +165,7 @@ module herd_tam_regs
   logic         [ MAX_TILES-1:0] fail_map_wide;
   logic         [ MAX_TILES-1:0] abort_map_wide;
   logic         [ MAX_TILES-1:0] done_map_wide;
+  logic         [ MAX_TILES-1:0] stop_map_wide;
 
   // Command checks
   logic         [           2:0] ctrl_cmd;
@@ -217,10 +224,11 @@ module herd_tam_regs
     unique case (ctl_offset)
       REG_ID, REG_CONFIG, REG_CTRL, REG_STATUS, REG_ERROR, REG_IRQ_EN, REG_IRQ_STATUS,
       REG_PAT_BASE, REG_PAT_COUNT, REG_SHIFT_BEATS, REG_RUN_MODE, REG_TILE_MASK0,
-      REG_TILE_MASK1, REG_FETCH_TIMEOUT, REG_FAIL_MAP0, REG_FAIL_MAP1, REG_ABORT_MAP0,
-      REG_ABORT_MAP1, REG_DONE_MAP0, REG_DONE_MAP1, REG_ACTIVE_MAP0, REG_ACTIVE_MAP1,
-      REG_RUN_CYCLES, REG_STALL_CYCLES, REG_FAIL_ADDR, REG_DIAG_INDEX, REG_DIAG_CTX0,
-      REG_DIAG_CTX1, REG_SER_CMD, REG_SER_DIN, REG_SER_DOUT, REG_WSC_SEL:
+      REG_TILE_MASK1, REG_FETCH_TIMEOUT, REG_FAIL_SKIP, REG_FAIL_MAP0, REG_FAIL_MAP1,
+      REG_ABORT_MAP0, REG_ABORT_MAP1, REG_DONE_MAP0, REG_DONE_MAP1, REG_ACTIVE_MAP0,
+      REG_ACTIVE_MAP1, REG_RUN_CYCLES, REG_STALL_CYCLES, REG_FAIL_ADDR, REG_DIAG_INDEX,
+      REG_DIAG_CTX0, REG_DIAG_CTX1, REG_DIAG_CTX2, REG_SER_CMD, REG_SER_DIN, REG_SER_DOUT,
+      REG_WSC_SEL, REG_STOP_MAP0, REG_STOP_MAP1:
       ctl_hit = 1'b1;
       default: ctl_hit = 1'b0;
     endcase
@@ -237,6 +245,7 @@ module herd_tam_regs
   assign wr_tile_mask0 = ctl_wr & (ctl_offset == REG_TILE_MASK0);
   assign wr_tile_mask1 = ctl_wr & (ctl_offset == REG_TILE_MASK1);
   assign wr_fetch_timeout = ctl_wr & (ctl_offset == REG_FETCH_TIMEOUT);
+  assign wr_fail_skip = ctl_wr & (ctl_offset == REG_FAIL_SKIP);
   assign wr_diag_index = ctl_wr & (ctl_offset == REG_DIAG_INDEX);
   assign wr_ser_cmd = ctl_wr & (ctl_offset == REG_SER_CMD);
   assign wr_ser_din = ctl_wr & (ctl_offset == REG_SER_DIN);
@@ -250,6 +259,7 @@ module herd_tam_regs
   assign fail_map_wide = MAX_TILES'(chk_fail_map_i);
   assign abort_map_wide = MAX_TILES'(chk_abort_map_i);
   assign done_map_wide = MAX_TILES'(chk_done_map_i);
+  assign stop_map_wide = MAX_TILES'(chk_stop_map_i);
 
   assign ctl_wr_bits = {{8{ctl_sel_i[3]}}, {8{ctl_sel_i[2]}}, {8{ctl_sel_i[1]}}, {8{ctl_sel_i[0]}}};
 
@@ -259,8 +269,9 @@ module herd_tam_regs
   assign wr_pat_base_value = 30'(sel_merge({pat_base_q, 2'b00}, ctl_dat_i, ctl_wr_bits) >> 2);
   assign wr_pat_count_value = PAT_W'(sel_merge(32'(pat_count_q), ctl_dat_i, ctl_wr_bits));
   assign wr_shift_beats_value = BEAT_W'(sel_merge(32'(shift_beats_q), ctl_dat_i, ctl_wr_bits));
-  assign wr_run_mode_value = 1'(sel_merge(32'(outward_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_run_mode_value = 2'(sel_merge(32'(run_mode_q), ctl_dat_i, ctl_wr_bits));
   assign wr_fetch_timeout_value = 16'(sel_merge(32'(fetch_timeout_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_fail_skip_value = 16'(sel_merge(32'(fail_skip_q), ctl_dat_i, ctl_wr_bits));
   assign wr_diag_index_value = TILE_IDX_W'(sel_merge(32'(diag_index_q), ctl_dat_i, ctl_wr_bits));
   assign wr_ser_din_word = sel_merge(ser_din_q, ctl_dat_i, ctl_wr_bits);
   assign wr_wsc_sel_value = 1'(sel_merge(32'(wsc_ext_q), ctl_dat_i, ctl_wr_bits));
@@ -373,14 +384,17 @@ module herd_tam_regs
     if (!rst_n) begin
       run_end_q     <= 1'b0;
       run_aborted_q <= 1'b0;
+      run_stopped_q <= 1'b0;
       run_cause_q   <= CAUSE_NONE;
     end else if (seq_run_end_i) begin
       run_end_q     <= 1'b1;
       run_aborted_q <= seq_run_aborted_i;
+      run_stopped_q <= seq_run_stopped_i;
       run_cause_q   <= seq_abort_cause_i;
     end else if (start_legal) begin
       run_end_q     <= 1'b0;
       run_aborted_q <= 1'b0;
+      run_stopped_q <= 1'b0;
       run_cause_q   <= CAUSE_NONE;
     end
   end
@@ -453,9 +467,9 @@ module herd_tam_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outward_q <= 1'b0;
+      run_mode_q <= '0;
     end else if (wr_run_mode) begin
-      outward_q <= wr_run_mode_value;
+      run_mode_q <= wr_run_mode_value;
     end
   end
 
@@ -472,6 +486,14 @@ module herd_tam_regs
       fetch_timeout_q <= '0;
     end else if (wr_fetch_timeout) begin
       fetch_timeout_q <= wr_fetch_timeout_value;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_skip_q <= '0;
+    end else if (wr_fail_skip) begin
+      fail_skip_q <= wr_fail_skip_value;
     end
   end
 
@@ -524,6 +546,7 @@ module herd_tam_regs
         ctl_rd_data[STATUS_CAUSE_LSB+:2] = run_cause_q;
         ctl_rd_data[STATUS_ANY_FAIL]     = |chk_fail_map_i;
         ctl_rd_data[STATUS_WSC_EXT]      = wsc_ext_q;
+        ctl_rd_data[STATUS_STOPPED]      = run_stopped_q;
       end
       REG_ERROR:         ctl_rd_data[ERR_W-1:0] = error_q;
       REG_IRQ_EN:        ctl_rd_data[1:0] = irq_en_q;
@@ -534,10 +557,11 @@ module herd_tam_regs
       REG_PAT_BASE:      ctl_rd_data = {pat_base_q, 2'b00};
       REG_PAT_COUNT:     ctl_rd_data[PAT_W-1:0] = pat_count_q;
       REG_SHIFT_BEATS:   ctl_rd_data[BEAT_W-1:0] = shift_beats_q;
-      REG_RUN_MODE:      ctl_rd_data[0] = outward_q;
+      REG_RUN_MODE:      ctl_rd_data[1:0] = run_mode_q;
       REG_TILE_MASK0:    ctl_rd_data = tile_mask_wide[31:0];
       REG_TILE_MASK1:    ctl_rd_data = tile_mask_wide[63:32];
       REG_FETCH_TIMEOUT: ctl_rd_data[15:0] = fetch_timeout_q;
+      REG_FAIL_SKIP:     ctl_rd_data[15:0] = fail_skip_q;
       REG_FAIL_MAP0:     ctl_rd_data = fail_map_wide[31:0];
       REG_FAIL_MAP1:     ctl_rd_data = fail_map_wide[63:32];
       REG_ABORT_MAP0:    ctl_rd_data = abort_map_wide[31:0];
@@ -565,10 +589,17 @@ module herd_tam_regs
           ctl_rd_data[31:16] = chk_diag_ctx_i.fail_count;
         end
       end
+      REG_DIAG_CTX2: begin
+        if (!run_busy) begin
+          ctl_rd_data[0] = chk_diag_ctx_i.first_valid;
+        end
+      end
       REG_SER_CMD:       ctl_rd_data = ser_cmd_word(ser_cmd_q);
       REG_SER_DIN:       ctl_rd_data = ser_din_q;
       REG_SER_DOUT:      ctl_rd_data = ser_dout_i;
       REG_WSC_SEL:       ctl_rd_data[0] = wsc_ext_q;
+      REG_STOP_MAP0:     ctl_rd_data = stop_map_wide[31:0];
+      REG_STOP_MAP1:     ctl_rd_data = stop_map_wide[63:32];
       default:           ctl_rd_data = '0;
     endcase
   end
@@ -609,8 +640,10 @@ module herd_tam_regs
   assign regs_cfg_o.pat_base = {pat_base_q, 2'b00};
   assign regs_cfg_o.pat_count = pat_count_q;
   assign regs_cfg_o.shift_beats = shift_beats_q;
-  assign regs_cfg_o.outward = outward_q;
+  assign regs_cfg_o.outward = run_mode_q[RUN_MODE_OUTWARD];
+  assign regs_cfg_o.stop_on_fail = run_mode_q[RUN_MODE_STOP_ON_FAIL];
   assign regs_cfg_o.fetch_timeout = fetch_timeout_q;
+  assign regs_cfg_o.fail_skip = fail_skip_q;
   assign regs_cfg_o.tile_mask = tile_mask_wide;
 
   assign regs_run_start_o = run_start_q;

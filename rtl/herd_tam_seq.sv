@@ -1,6 +1,6 @@
 // herd-tam run sequencer: fixed prefill window, round-robin slot issue, beat
-// and pattern counters, record pop and stall at shift-beat boundaries, abort,
-// drain to the run end, and the run-cycle and stall-cycle counters.
+// and pattern counters, record pop and stall at shift-beat boundaries, abort
+// and stop on fail, drain to the run end, and the run and stall counters.
 module herd_tam_seq
   import herd_tam_pkg::*;
 #(
@@ -16,6 +16,7 @@ module herd_tam_seq
     input  logic                fetch_seq_valid_i,
     input  logic                fetch_err_i,
     input  logic                fetch_timeout_i,
+    input  logic                chk_seq_fail_i,
     output logic                seq_fetch_pop_o,
     output logic                seq_fetch_stop_o,
     output slot_t               seq_tam_issue_o,
@@ -23,6 +24,7 @@ module herd_tam_seq
     output logic                seq_run_busy_o,
     output logic                seq_run_end_o,
     output logic                seq_run_aborted_o,
+    output logic                seq_run_stopped_o,
     output abort_cause_e        seq_abort_cause_o,
     output logic         [31:0] seq_run_cycles_o,
     output logic         [31:0] seq_stall_cycles_o
@@ -40,8 +42,8 @@ module herd_tam_seq
 
   // DRAIN counts down to the end clock. A normal run ends in the clock ending
   // at I_last + TAM_LATENCY + 3, when the last slot's context is written; an
-  // aborted run ends in the clock ending at Ax + TAM_LATENCY + 2, when the
-  // slot issued at Ax - 1 is written.
+  // aborted or stopped run ends in the clock ending at Ax + TAM_LATENCY + 2,
+  // when the slot issued at Ax - 1 is written.
   localparam int unsigned DRAIN_W = 3;
   localparam logic [DRAIN_W-1:0] DRAIN_LOAD_LAST = DRAIN_W'(TAM_LATENCY + 2);
   localparam logic [DRAIN_W-1:0] DRAIN_LOAD_ABORT = DRAIN_W'(TAM_LATENCY + 1);
@@ -64,6 +66,7 @@ module herd_tam_seq
   // Run configuration latched at the start pulse
   logic         [  N_TILES-1:0] tile_mask_q;
   logic                         outward_q;
+  logic                         stop_on_fail_q;
   logic         [   BEAT_W-1:0] shift_beats_m1_q;
   logic         [    PAT_W-1:0] pat_count_m1_q;
 
@@ -76,6 +79,7 @@ module herd_tam_seq
 
   logic                         busy_q;
   logic                         aborted_q;
+  logic                         stopped_q;
   abort_cause_e                 cause_q;
   logic                         abort_stop_q;
   logic         [         31:0] run_cycles_q;
@@ -93,6 +97,9 @@ module herd_tam_seq
   logic                         pattern_last;
   logic                         abort_req;
   logic                         abort_take;
+  logic                         stop_req;
+  logic                         stop_take;
+  logic                         halt_req;
   abort_cause_e                 abort_cause;
   logic                         rec_needed;
   logic                         issue_stall;
@@ -115,6 +122,12 @@ module herd_tam_seq
   assign abort_req       = fetch_err_i | fetch_timeout_i | regs_run_abort_i;
   assign abort_take      = (st_prefill | st_issue) & abort_req;
 
+  // Stop on fail is taken like an abort, at the failing compare's edge, and
+  // an abort in the same clock wins; after the last issue it is ignored too.
+  assign stop_req        = stop_on_fail_q & chk_seq_fail_i;
+  assign stop_take       = (st_prefill | st_issue) & stop_req & ~abort_req;
+  assign halt_req        = abort_req | stop_req;
+
   always_comb begin
     if (fetch_timeout_i) begin
       abort_cause = CAUSE_TIMEOUT;
@@ -128,8 +141,8 @@ module herd_tam_seq
   // The first slot of a shift beat takes the FIFO head; with no head the
   // issue stage holds (a lost slot) and nothing downstream sees a slot.
   assign rec_needed = st_issue & slot_first & (kind_q == BEAT_SHIFT);
-  assign issue_stall = rec_needed & ~fetch_seq_valid_i & ~abort_req;
-  assign issue_fire = st_issue & ~abort_req & ~(rec_needed & ~fetch_seq_valid_i);
+  assign issue_stall = rec_needed & ~fetch_seq_valid_i & ~halt_req;
+  assign issue_fire = st_issue & ~halt_req & ~(rec_needed & ~fetch_seq_valid_i);
   assign run_last_issue = issue_fire & slot_last & (kind_q == BEAT_CAPTURE) & pattern_last;
   assign run_end = st_drain & (drain_cnt_q == '0);
 
@@ -143,14 +156,14 @@ module herd_tam_seq
     unique case (state_q)
       ST_IDLE: state_d = ST_IDLE;
       ST_PREFILL: begin
-        if (abort_req) begin
+        if (halt_req) begin
           state_d = ST_DRAIN;
         end else if (prefill_cnt_q == '0) begin
           state_d = ST_ISSUE;
         end
       end
       ST_ISSUE: begin
-        if (abort_req || run_last_issue) begin
+        if (halt_req || run_last_issue) begin
           state_d = ST_DRAIN;
         end
       end
@@ -187,7 +200,7 @@ module herd_tam_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_cnt_q <= '0;
-    end else if (abort_take) begin
+    end else if (abort_take || stop_take) begin
       drain_cnt_q <= DRAIN_LOAD_ABORT;
     end else if (run_last_issue) begin
       drain_cnt_q <= DRAIN_LOAD_LAST;
@@ -203,11 +216,13 @@ module herd_tam_seq
     if (!rst_n) begin
       tile_mask_q      <= '0;
       outward_q        <= 1'b0;
+      stop_on_fail_q   <= 1'b0;
       shift_beats_m1_q <= '0;
       pat_count_m1_q   <= '0;
     end else if (regs_run_start_i) begin
       tile_mask_q      <= regs_cfg_i.tile_mask[N_TILES-1:0];
       outward_q        <= regs_cfg_i.outward;
+      stop_on_fail_q   <= regs_cfg_i.stop_on_fail;
       // The control registers refuse START with SHIFT_BEATS or PAT_COUNT 0.
       shift_beats_m1_q <= regs_cfg_i.shift_beats - 1'b1;
       pat_count_m1_q   <= regs_cfg_i.pat_count - 1'b1;
@@ -281,13 +296,17 @@ module herd_tam_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aborted_q <= 1'b0;
+      stopped_q <= 1'b0;
       cause_q   <= CAUSE_NONE;
     end else if (regs_run_start_i) begin
       aborted_q <= 1'b0;
+      stopped_q <= 1'b0;
       cause_q   <= CAUSE_NONE;
     end else if (abort_take) begin
       aborted_q <= 1'b1;
       cause_q   <= abort_cause;
+    end else if (stop_take) begin
+      stopped_q <= 1'b1;
     end
   end
 
@@ -297,7 +316,7 @@ module herd_tam_seq
     if (!rst_n) begin
       abort_stop_q <= 1'b0;
     end else begin
-      abort_stop_q <= abort_take;
+      abort_stop_q <= abort_take | stop_take;
     end
   end
 
@@ -340,10 +359,11 @@ module herd_tam_seq
 
   assign seq_tam_wpi_o      = rec_cur.stimulus;
   assign seq_fetch_pop_o    = issue_fire & rec_needed;
-  assign seq_fetch_stop_o   = abort_stop_q | (run_end & ~aborted_q);
+  assign seq_fetch_stop_o   = abort_stop_q | (run_end & ~aborted_q & ~stopped_q);
   assign seq_run_busy_o     = busy_q;
   assign seq_run_end_o      = run_end;
   assign seq_run_aborted_o  = aborted_q;
+  assign seq_run_stopped_o  = stopped_q;
   assign seq_abort_cause_o  = cause_q;
   assign seq_run_cycles_o   = run_cycles_q;
   assign seq_stall_cycles_o = stall_cycles_q;
@@ -354,6 +374,7 @@ module herd_tam_seq
   assign unused_seq_inputs = ^{
     regs_cfg_i.pat_base,
     regs_cfg_i.fetch_timeout,
+    regs_cfg_i.fail_skip,
     regs_cfg_i.tile_mask,
     rec_cur.reserved
   };

@@ -29,7 +29,9 @@ module herd_tam_regs_sva
     input logic                 ser_busy_i,
     input logic [    ERR_W-1:0] error_q,
     input logic                 soft_reset_pend_q,
-    input logic                 soft_reset_busy
+    input logic                 soft_reset_busy,
+    input logic                 run_aborted_q,
+    input logic                 run_stopped_q
 );
 
   logic                 sva_accept;
@@ -98,6 +100,11 @@ module herd_tam_regs_sva
   a_error_timeout_set :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_timeout_i |=> error_q[ERR_TIMEOUT])
   else $error("regs: fetch timeout did not set ERROR.FETCH_TIMEOUT");
+
+  // A run stopped on a fail is not an abort: STATUS never shows both.
+  a_status_stopped_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(run_aborted_q && run_stopped_q))
+  else $error("regs: STATUS shows a run both stopped and aborted");
 
   // ---------------------------------------------------------------------------
   // Command pulses
@@ -196,5 +203,7 @@ bind herd_tam_regs herd_tam_regs_sva u_herd_tam_regs_sva (
     .ser_busy_i       (ser_busy_i),
     .error_q          (error_q),
     .soft_reset_pend_q(soft_reset_pend_q),
-    .soft_reset_busy  (soft_reset_busy)
+    .soft_reset_busy  (soft_reset_busy),
+    .run_aborted_q    (run_aborted_q),
+    .run_stopped_q    (run_stopped_q)
 );

@@ -1,6 +1,8 @@
 // Bound checker of herd_tam_seq: no issue outside the issue state or while
 // stalled, round-robin order, every tile once in every N_TILES issues, stall
-// and pop rules at shift-beat boundaries, busy and end pulse consistency.
+// and pop rules at shift-beat boundaries, busy and end pulse consistency, and
+// the stop on fail: taken only on a failing compare, no issue after it, end
+// TAM_LATENCY + 2 edges later.
 module herd_tam_seq_sva
   import herd_tam_pkg::*;
 #(
@@ -15,6 +17,7 @@ module herd_tam_seq_sva
     input logic                   fetch_seq_valid_i,
     input logic                   fetch_err_i,
     input logic                   fetch_timeout_i,
+    input logic                   chk_seq_fail_i,
     input logic                   seq_fetch_pop_o,
     input logic                   seq_fetch_stop_o,
     input slot_t                  seq_tam_issue_o,
@@ -22,6 +25,9 @@ module herd_tam_seq_sva
     input logic                   seq_run_busy_o,
     input logic                   seq_run_end_o,
     input logic                   seq_run_aborted_o,
+    input logic                   seq_run_stopped_o,
+    input logic                   stop_on_fail_q,
+    input logic                   stop_take,
     input logic                   st_idle,
     input logic                   st_prefill,
     input logic                   st_issue,
@@ -99,6 +105,13 @@ module herd_tam_seq_sva
   a_no_issue_stall :
   assert property (@(posedge clk) disable iff (!rst_n) issue_stall |-> !sva_issue)
   else $error("seq: slot issued while stalled");
+
+  // The hold in the specification's terms, independent of the sequencer's own
+  // stall flag: issuing, the next slot opens a shift beat, and no record.
+  a_no_issue_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (st_issue && (slot_q == '0) && (kind_q == BEAT_SHIFT) && !fetch_seq_valid_i) |-> !sva_issue)
+  else $error("seq: slot issued while the issue stage holds for a missing record");
 
   a_no_issue_abort :
   assert property (@(posedge clk) disable iff (!rst_n) sva_abort_req |-> !sva_issue)
@@ -206,6 +219,42 @@ module herd_tam_seq_sva
     abort_take |-> ##(TAM_LATENCY + 2) (seq_run_end_o && seq_run_aborted_o))
   else $error("seq: aborted run did not end TAM_LATENCY + 2 edges after the abort");
 
+  a_stop_on_fail_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_take |-> (stop_on_fail_q && chk_seq_fail_i && !sva_abort_req))
+  else $error("seq: stop taken without stop on fail and a failing compare, or with an abort");
+
+  a_stop_when_issuing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stop_on_fail_q && chk_seq_fail_i && !sva_abort_req && (st_prefill || st_issue)) |-> stop_take)
+  else $error("seq: failing compare with stop on fail not taken as a stop");
+
+  a_no_issue_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (stop_on_fail_q && chk_seq_fail_i) |-> !sva_issue)
+  else $error("seq: slot issued at a stop edge");
+
+  a_no_issue_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_run_stopped_o |-> !sva_issue)
+  else $error("seq: slot issued after the stop edge");
+
+  a_end_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_take |-> ##(TAM_LATENCY + 2) (seq_run_end_o && seq_run_stopped_o && !seq_run_aborted_o))
+  else $error("seq: stopped run did not end TAM_LATENCY + 2 edges after the stop");
+
+  a_stop_abort_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_run_stopped_o && seq_run_aborted_o))
+  else $error("seq: run both stopped and aborted");
+
+  a_stopped_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      seq_run_stopped_o
+  ) |-> $past(
+      stop_take
+  ))
+  else $error("seq: stopped rose without a stop");
+
   // Only the slot's position fields are checked here.
   logic sva_unused;
   assign sva_unused = ^{seq_tam_issue_o.active, seq_tam_issue_o.pattern, seq_tam_issue_o.beat,
@@ -224,6 +273,7 @@ bind herd_tam_seq herd_tam_seq_sva #(
     .fetch_seq_valid_i(fetch_seq_valid_i),
     .fetch_err_i      (fetch_err_i),
     .fetch_timeout_i  (fetch_timeout_i),
+    .chk_seq_fail_i   (chk_seq_fail_i),
     .seq_fetch_pop_o  (seq_fetch_pop_o),
     .seq_fetch_stop_o (seq_fetch_stop_o),
     .seq_tam_issue_o  (seq_tam_issue_o),
@@ -231,6 +281,9 @@ bind herd_tam_seq herd_tam_seq_sva #(
     .seq_run_busy_o   (seq_run_busy_o),
     .seq_run_end_o    (seq_run_end_o),
     .seq_run_aborted_o(seq_run_aborted_o),
+    .seq_run_stopped_o(seq_run_stopped_o),
+    .stop_on_fail_q   (stop_on_fail_q),
+    .stop_take        (stop_take),
     .st_idle          (state_q == ST_IDLE),
     .st_prefill       (st_prefill),
     .st_issue         (st_issue),
