@@ -25,8 +25,10 @@ Harness
                    each wire injectable stuck-at-0/1 or swapped with its neighbour
 
 - Top parameters (``param=``): ``N_TILES``, ``TAM_W``, ``CHAIN_LEN``,
-  ``TAM_LATENCY`` and the tile's widths ``IN_W``, ``OUT_W``, ``CASC_W``
-  (defaults 16, 8, 256, 0, 8, 8, 4). Everything else comes from the case
+  ``TAM_LATENCY``, the tile's widths ``IN_W``, ``OUT_W``, ``CASC_W``
+  (defaults 16, 8, 256, 0, 8, 8, 4) and the pattern memory's size
+  ``MEM_WORDS`` (default 8,192 words; the case's ``mem_words`` must match
+  it, and the script's header checks that it does). Everything else comes from the case
   file in ``tests/cases/``: core chain lengths, the split of
   ``TAM_LATENCY`` between the forward (WPI, WPC) and return (WPO) flops,
   pattern counts, faults, slave latency and STALL.
@@ -47,14 +49,31 @@ Harness
   external WSC source: WSC actions held for a number of clocks, and scans
   (optional CaptureWR, up to 32 ShiftWR clocks, optional UpdateWR, one
   action a clock, back to back) that check the bits received on
-  ``ext_wso_o`` against the model. The expected values and the fault list are in it;
-  ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable copies.
+  ``ext_wso_o`` against the model, and any sequence of external WSC actions
+  driven back to back with WSO checked in chosen clocks; the mode watch's
+  expected WIR updates; the chain position of every cascade input cell in a
+  serial EXTEST scan and SER_DOUT against the fault-free ring; per-tile
+  strobe counts of a stopped run; DIAG_CTX2; the fail walk's count of
+  recorded fails. The expected values and the fault list are in it;
+  ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable
+  copies.
 - Continuous checks: the excluded port passes straight through every clock
   in every instruction; the START accept edge E0 and the rising edge of
   ``irq_o`` are taken from the buses at the falling edge; per-tile WPC
   strobes and pattern fetches are counted; where the script enables it,
   ``ext_wso_o`` must equal the chain's return ``wso_i`` every clock; a clock
   watchdog stops a hung test.
+- Mode watch (where the script enables it): every clock, every tile's
+  outputs, core inputs, core clock and scan enable, and WPO where the
+  specification makes it 0, against the instruction in force: core outputs
+  and tile inputs in NORMAL and BYPASS; safe outputs and the input cells'
+  values in INTEST; the update stages' values and safe inputs in EXTEST;
+  safe both ways in ISOLATE; in the intermediate clock of a two-edge change
+  safe both ways with clock and scan enable 0 and WPO 0. The script gives the
+  update stages' and input cells' values (the model's) and, before each WIR
+  update, the next instruction and whether the model expects two edges; the
+  testbench takes the clock with UpdateWR and SelectWIR at the wrappers' WSC
+  as the end of the old instruction.
 - The external WSC source (``ext_wsc_i``, ``ext_wsi_i``) is driven like a
   chip-level 1149.1 TAP would: each action changes just after a rising edge
   and is taken by the next one; ``ext_wso_o`` is sampled at the falling edge
@@ -143,6 +162,35 @@ function and fault semantics, and from the specification:
   has no cell. Expected values from the fault-free ring, masks as inward
   (pattern 0, beats ``b >= len_s``). Run time ``N_TILES * PAT_COUNT * (L +
   2) + N_TILES + TAM_LATENCY + 3``.
+- Outward runs with inactive tiles: a tile outside the mask gets no strobe,
+  so it keeps driving its update stages, which the model tracks across the
+  test (safe values after ``rst_n`` or WRSTN, the last pattern's load after
+  an outward run in which the tile was active, the last load of a serial
+  scan); the next tile captures them.
+- Serial EXTEST: the data-register chain is every wrapper's WBR, segments
+  0 to ``TAM_W - 1`` head to tail, wrapper 0 nearest WSI, ``N_TILES * (n_in
+  + n_out)`` cells; a chain-long scan's shift j puts its bit at position
+  T-1-j and receives the captured content of that position. CaptureWR loads
+  the input cells from the tile inputs (cascade wires through the injected
+  faults, primary inputs), UpdateWR the update stages from the output cells;
+  shift-stage values not yet known (X out of reset) are not compared.
+- Fail walk: the first-fail fields record the (FAIL_SKIP + 1)-th failing
+  compare of a tile, ``first_valid`` (DIAG_CTX2) says whether there was one;
+  fail, count and union do not depend on FAIL_SKIP.
+- Stop on fail: the first failing compare of an active tile at slot index k
+  (counted from the first slot, ``N_TILES * (Lp * p + b) + t``) stops the run
+  when ``k + 2 + TAM_LATENCY`` is at most the number of slots minus one: then
+  exactly the first ``k + 2 + TAM_LATENCY`` slots issue (their compares all
+  count), the run time is ``N_TILES + k + 2 * TAM_LATENCY + 5``, STATUS reads
+  STOPPED, STOP_MAP the active map, DONE_MAP and ABORT_MAP 0, and every
+  tile's strobes are counted over the issued slots; otherwise the run is a
+  normal one.
+- Mode change: each instruction's pair of tile-output selects (safe,
+  update) and core-input selects (safe, cell); at each edge a pair one
+  select away from the target's takes it, a pair two away sets its safe
+  select first, then takes the other. A change needs two edges when some
+  pair is two away (INTEST, EXTEST and ISOLATE among themselves); the model
+  checks that every mux is safe in the clock between.
 - ``model/herd_tam_gen.py --case <case> --out <rundir>`` writes the files of
   one test.
 
@@ -193,7 +241,7 @@ Tests
        time = formula + STALL_CYCLES; two faulty tiles, no false fail
    * - ``top_corner_n4``
      - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3 (2 forward,
-       1 return)
+       1 return), ``MEM_WORDS`` 73,728 (the build ``top_saturation`` needs)
      - slave at latency 2 exact; wait-stated slave with STALL; WIR write
        mid-run refused (SER_REFUSED, no serial control clock, the window
        reads 0 while busy, result and WIR intact); START while
@@ -264,12 +312,145 @@ Tests
        is busy refused (value 0 kept, the broadcast completes); a pin
        reset returns WSC_SEL to 0. ``ext_wso_o`` equals ``wso_i`` every
        clock throughout
+   * - ``top_outward_multi``
+     - defaults, L = 2, 6 patterns
+     - after a fault-free outward run, five runs with two cascade wire
+       faults at once on different pairs (0->1 with 1->2, 15->0 with 8->9,
+       then random; stuck-at-0, stuck-at-1 and swapped mixed): every map,
+       strobe count, tile output and context against the model, and each
+       failing tile's first failure mapped back to its pair and wires, one
+       count per injected fault; then tiles 2, 3 and 15 inactive: no
+       strobes, zero contexts, their outputs still the update stages of the
+       previous run, the tiles after them failing exactly as the model
+       predicts, the others passing; a run with two locatable faults between
+       active tiles, one into an inactive tile (no effect anywhere) and one
+       out of an inactive tile; a fault-free run with every tile active.
+       FIGURE ``cascade_faults_located``, target all
+   * - ``top_outward_multi_w3``
+     - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
+       (forward), L = 5
+     - the ``top_outward_multi`` sequence with four two-fault runs and tile
+       1 inactive
+   * - ``top_extest_serial``
+     - defaults (224 cells in the chain)
+     - serial EXTEST through the engine: EXTEST broadcast, then chain-long
+       data-register scans by SER_CMD (TARGET_DR, parts of 32 bits,
+       CaptureWR before the first part, UpdateWR after the last), five
+       scans a test: each unloads what every input cell captured and loads
+       every output cell with the next values (the first two loads drive
+       each tile's cascade wires 0101 and 1010, odd tiles inverted, so every
+       wire takes both values and every neighbour pair differs), SER_DOUT
+       checked against the model bit for bit (bits at or above LENGTH read
+       0), every tile's outputs equal to its update stages afterwards; two
+       fault-free tests, then four with one cascade wire fault (stuck-at-0
+       on pair 0->1, stuck-at-1 on 15->0, a swap, another stuck-at-0): the
+       testbench compares SER_DOUT with the fault-free ring's bits and maps
+       every difference, through the model's map of chain positions, to a
+       tile's cascade input cell; located when only one tile differs, only
+       on cascade cells, and names the injected pair and wires. FIGURE
+       ``serial_cascade_faults_located``, target all
+   * - ``top_extest_serial_w3``
+     - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
+     - the ``top_extest_serial`` sequence (56 cells in the chain)
+   * - ``top_n64``
+     - ``N_TILES`` 64, other parameters at their defaults; 32 exposed cells
+       (L = 4), 3 patterns
+     - inward runs with three faulty tiles at slave latency 62
+       (``N_TILES - 2``): no stall, run time exact; at latency 62 with
+       STALL on 50 % of the clocks from record 0's acceptance on (record 0
+       itself unstalled, so its wait is exactly the bound), 12 patterns:
+       record 0's wait inside the bound, the slave held some request
+       (FIGURE ``slave_stall_clocks_*`` > 0), no stall, run time exact; at
+       random latency 1..31 with 20 % STALL: record 0's wait must be inside
+       the bound, no stall, run time exact; at latency 72: STALL_CYCLES > 0,
+       run time = formula + STALL_CYCLES, two faulty tiles, contexts and
+       maps exact (no false fail); one fault campaign run of 6 patterns
+       with 40 faulty and 24 fault-free tiles, every context and map
+       against the model (FIGURE ``campaign_run_located``, no target: a
+       fault the 6 patterns miss is not an error)
+   * - ``top_saturation``
+     - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3, ``MEM_WORDS``
+       73,728; 2,100 patterns (67,200 records)
+     - one inward run in which tile 1 (every core chain's tail and every
+       core output stuck at 0, so every unloaded bit reads 0) fails 66,386
+       compares and reads fail_count 0xFFFF, tile 2 (one fault) a count
+       below it, tiles 0 and 3 pass; contexts, maps and run time against the
+       model; FIGURE ``fail_count_tile1`` and ``fail_count_tile2``
+   * - ``top_fail_walk``
+     - defaults, 64 exposed cells (L = 8), 6 patterns
+     - three faulty tiles, one with 8 to 20 failing compares (16 with the
+       case's seed), two with 2 to 5: the same pattern set rerun with
+       FAIL_SKIP = 0, 1, ..., up to the largest count, every tile's
+       DIAG_CTX0, DIAG_CTX1 and DIAG_CTX2 against the model's fail list
+       entry for entry (the (FAIL_SKIP + 1)-th fail's pattern, beat and
+       mask with first_valid 1, or zero fields with first_valid 0 once
+       FAIL_SKIP reaches the tile's count, fail, count and union unchanged);
+       FIGURE ``fail_walk_entries_listed``, every recorded fail of the walk
+       read exactly, target the sum of the three counts; FAIL_SKIP 23 and
+       0xFFFF, beyond every count; FAIL_SKIP 1 written during a run with
+       FAIL_SKIP 0: that run records the first fails, the next START (not
+       writing FAIL_SKIP) records the second; STATUS.STOPPED and STOP_MAP 0
+       in every run
+   * - ``top_stop``
+     - defaults, 64 exposed cells (L = 8), 4 patterns
+     - RUN_MODE.STOP_ON_FAIL: fault-free, the normal run time and a normal
+       end; patterns compared only from pattern 1, beat 4 on, with a tile
+       failing there, the next tile failing in the same beat (a drained
+       slot: both in FAIL_MAP), a tile failing only later (not in FAIL_MAP)
+       and an inactive tile failing there too (no stop from it): the run
+       ends at ``N_TILES + k + 2 * TAM_LATENCY + 5`` from START (exact, and
+       RUN_CYCLES), STATUS RUN_END, STOPPED, ANY_FAIL, STOP_MAP = ACTIVE_MAP,
+       DONE_MAP and ABORT_MAP 0, per-tile strobes up to the stop, every
+       context; the same with FAIL_SKIP 1; a first fail only in the last
+       shift beat at tile 15, the last that still stops (the capture beat
+       issues one slot); random faults on four tiles with and without stop
+       on fail
+   * - ``top_stop_n4``
+     - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3, L = 32, 4
+       patterns
+     - the ``top_stop`` sequence where four slots issue after the failing
+       one (the failing tile's next visit among them); in the last shift
+       beat tile 2 is the last slot that stops the run (the run's very last
+       slot is not issued) and tile 3's first fail comes too late: the run
+       completes normally with tile 3 failed
+   * - ``top_modes``
+     - defaults
+     - glitch-free mode change: the WBR loaded by one serial EXTEST scan
+       with values away from the safe ones (update stages and input cells),
+       then 36 WIR broadcasts that walk through every ordered pair of
+       NORMAL, INTEST, EXTEST, ISOLATE, BYPASS and the undefined opcode 0x9
+       (self-changes included), with the mode watch on every clock from the
+       first broadcast to the last: one-edge changes switch at the UpdateWR
+       edge, the six two-edge ones (INTEST, EXTEST, ISOLATE among
+       themselves) show one intermediate clock with every tile's outputs
+       and core inputs safe, clock and scan enable 0 and WPO 0, then the new
+       instruction; WIR readback and port check at the end. FIGURE
+       ``mode_changes_watched`` (target 36), ``intermediate_clocks``
+       (target 6), ``mode_watch_clocks``
+   * - ``top_modes_ext``
+     - defaults
+     - the intermediate clock with WSC actions in it, through the external
+       WSC source (one action a clock, back to back) under the mode watch:
+       EXTEST to INTEST with CaptureWR in the intermediate clock, after
+       which the WIR shift reads INTEST out of every tile; INTEST to EXTEST
+       with WRSTN low in the intermediate clock: two intermediate clocks,
+       then NORMAL, update stages safe; ISOLATE to EXTEST with ShiftWR
+       (data register) from the intermediate clock on: the first shift
+       moves nothing, the next 31 bits on WSO are the boundary registers'
+       tail as the model has them. FIGUREs as ``top_modes`` (targets 6
+       and 4)
 
 Random STALL and the latency bound. The specification's bound counts the
 read latency plus the STALL clocks before record 0 is accepted. The
 testbench measures record 0's wait (its ACK edge minus E0 + 2) and prints it
 as a FIGURE; inside the bound the run must be exact with no stall, beyond it
-the run time must be the formula plus STALL_CYCLES.
+the run time must be the formula plus STALL_CYCLES. At latency
+``N_TILES - 2`` a STALL clock before record 0 already breaks the bound, so
+the slave's STALL can be held off until record 0 is accepted (the script's
+slave configuration says so): the testbench sets the slave's STALL share to
+0 before each START and to the configured share at the clock record 0 is
+accepted, counts the clocks in which the slave stalls a presented request,
+and fails the run if there are none.
 
 The outward test
 ----------------
@@ -329,11 +510,12 @@ Targets
      - measured by
      - FIGURE
    * - no lost slot while latency <= ``N_TILES - 2``
-     - ``top_runtime``, ``top_corner_n4``
-     - ``stall_cycles_*``, ``record0_wait_*``
+     - ``top_runtime``, ``top_corner_n4``, ``top_n64``
+     - ``stall_cycles_*``, ``record0_wait_*``, ``slave_stall_clocks_*``
    * - run time ``N_TILES * PAT_COUNT * (L + 1) + C``, C = ``N_TILES +
        TAM_LATENCY + 3``
-     - ``top_runtime``, ``top_inward``, ``top_corner_*``
+     - ``top_runtime``, ``top_inward``, ``top_corner_*``, ``top_n64``,
+       ``top_saturation``, ``top_stop*`` (stop on fail, fault-free)
      - ``run_time_*``
    * - 95 % of 200 seeded faults on the right tile, pattern, beat and mask
      - ``top_campaign``
@@ -342,31 +524,63 @@ Targets
      - ``top_outward``, ``top_outward_w3``
      - ``run_time_*``
    * - a stuck or swapped cascade wire located to the right tile pair
-     - ``top_outward``, ``top_outward_w3``
-     - ``cascade_faults_located``
+     - ``top_outward``, ``top_outward_w3``, ``top_outward_multi*`` (two at
+       once); serially ``top_extest_serial*``
+     - ``cascade_faults_located``, ``serial_cascade_faults_located``
 
 All are measured by ``make test``.
 
-Not covered here: outward runs with inactive tiles (a tile without strobes
-keeps driving its old update stages into the next tile's capture), more
-than one wire fault at a time, faults on the non-cascade outputs, a serial
-scan of the WBR in EXTEST through the engine or the external port, a
-WSC_SEL change in the SER_BUSY window of a soft reset, isolation under
-EXTEST capture.
+Not covered here: faults on the non-cascade outputs, a serial scan of the
+WBR through the external port, a WSC_SEL change in the SER_BUSY window of a
+soft reset, isolation under EXTEST capture; a second
+UpdateWR in the intermediate clock of a two-edge mode change, WPC strobes
+there (the engine cannot place one there), a data-register CaptureWR or
+UpdateWR there, per-tile opcodes that change different tiles differently in
+one update under the mode watch; stop on fail in an outward run, with
+stalls, or with an abort in the stop's clock; FAIL_SKIP = 0xFFFF on a
+saturated tile.
 
 What was run
 ------------
 
-``python3 tests/run.py -k top_ -j 2``: all ten tests pass on Verilator
-5.052 (with the bound checkers) and Icarus Verilog 13, 20 runs in about one
-and a half minutes including three Verilator builds. Figures:
-``cascade_faults_located`` = 18 of 18 (``top_outward``) and 12 of 12
-(``top_outward_w3``), outward ``run_time_*`` = 403 and 176, equal to the
-formula;
-``fault_campaign_located_pct`` = 100.0 in both campaigns (200 of 200 each);
-every ``run_time_*`` equal to its formula with ``stall_cycles_*`` = 0 inside
-the bound; beyond the bound 10 stall cycles and run time = formula + 10.
-Negative controls: a first failing beat or a run time altered by one in a
+``python3 tests/run.py -k top -j 3``: all 21 tests pass on Verilator
+5.052 (with the bound checkers) and Icarus Verilog 13, 42 runs in under
+four minutes including four Verilator builds (the ``N_TILES`` 64 build
+takes about two minutes). The longest runs: ``top_saturation`` about 20 s
+on Verilator and 95 s on Icarus, ``top_n64`` 16 s and 57 s; every other
+run is under 25 s. Figures:
+``cascade_faults_located`` = 18 of 18 (``top_outward``), 12 of 12
+(``top_outward_w3``, ``top_outward_multi``), 10 of 10
+(``top_outward_multi_w3``); ``serial_cascade_faults_located`` = 4 of 4
+(both ``top_extest_serial*``); outward ``run_time_*`` = 403 and 176, equal
+to the formula; ``fault_campaign_located_pct`` = 100.0 in both campaigns
+(200 of 200 each); every ``run_time_*`` equal to its formula with
+``stall_cycles_*`` = 0 inside the bound; beyond the bound 10 stall cycles
+and run time = formula + 10. ``top_n64``: 1,027 clocks at latency 62, 3,907
+(12 patterns) at latency 62 with STALL after record 0 (record 0 wait 62,
+44 stalled request clocks on Verilator, 38 on Icarus, 0 stall cycles),
+``campaign_run_located`` = 40 of 40. ``top_fail_walk``: 21 of 21 recorded
+fails listed (16, 3 and 2 on the three tiles). ``top_saturation``:
+``fail_count_tile1`` = 65,535 (66,386 failing compares),
+``fail_count_tile2`` = 33,142. ``top_stop``: 595 clocks fault-free with
+stop on fail (the normal run time), stops at 234 and 580; ``top_stop_n4``:
+538, 212 and 537. ``top_modes``: 36 WIR updates and 6 intermediate clocks
+over 2,700 watched clocks; ``top_modes_ext``: 6 and 4 over 428.
+
+Negative controls of the new tests (RTL copies in a build folder, run on
+Icarus, not in the suite), each making the named test fail: both selects
+of a mux flipped in one edge (no break-before-make): ``top_modes`` and
+``top_modes_ext``, core inputs not safe in the intermediate clock; the
+first-fail record on fail FAIL_SKIP rather than FAIL_SKIP + 1 for a
+nonzero FAIL_SKIP: ``top_fail_walk``; the stop taken one clock late:
+``top_stop`` and ``top_stop_n4``, run time one clock long; the fail count
+wrapping instead of saturating: ``top_saturation``; a prefetch depth of 1:
+``top_n64`` fails only in the run with STALL after record 0 (41 stall
+cycles), the run at latency 62 without STALL passes. A prefetch depth of 2
+is not caught.
+
+Earlier negative controls (run when those tests were written, not rerun
+since): a first failing beat or a run time altered by one in a
 generated script, and RTL copies with the first failing beat off by one or
 the WPO mux selected one slot early, each make a test fail. The soft-reset
 runs of ``top_corner_n4`` fail on both simulators against an engine that

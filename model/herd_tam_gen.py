@@ -29,13 +29,21 @@ C_WRSTNCHK, C_AFTEREND = range(32, 34)
 (C_PISET, C_STROBEOUT, C_WIREMAP, C_CASCLOC, C_CASCFIG,
  C_OUTCHK) = range(34, 40)
 C_EXTACT, C_EXTSCAN, C_EXTWSOCHK = range(40, 43)
+(C_MEMSIZE, C_SERMAP, C_SERDIFF, C_SERLOCCLR, C_SERLOC, C_CASCEXP,
+ C_CASCLOCM, C_STROBETILE, C_WATCH, C_WATCHNEXT, C_WBRSET, C_EXTPUSH,
+ C_EXTRUN) = range(43, 56)
+C_WALKFIG = 56
 # C_EXTSCAN flags: SelectWIR, CaptureWR before, UpdateWR after, check WSO.
 EXT_SELECT_WIR, EXT_CAPTURE, EXT_UPDATE, EXT_CHECK = 1, 2, 4, 8
 
 EV_PSHIFT, EV_SSHIFT = 0, 1
-RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND = 0, 1, 2, 3
+# RT_BOUND: exact when record 0 came inside the bound, else counted;
+# RT_INSIDE: record 0 must come inside the bound, and the run is exact.
+RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND, RT_INSIDE = 0, 1, 2, 3, 4
 # Array sizes of the testbench; the files are padded to them so that
 # $readmemh reads them whole.
+# (mem_words in a case overrides MEM_WORDS; the testbench's MEM_WORDS
+# parameter must match it.)
 SCRIPT_CMDS, MEM_WORDS, MAX_CELLS = 4096, 8192, 512
 R = model.REG
 
@@ -99,8 +107,13 @@ class Bench:
         self.opcodes = [model.OP_NORMAL] * self.params.n_tiles
         self.errors = 0
         self.lat = (1, 1, 0)
+        # STALL only from record 1 of a run on (record 0 unstalled).
+        self.stall_after_first = 0
         # STATUS.WSC_EXT while the external WSC source is selected.
         self.wsc_ext = 0
+        self.mem_words = case.get("mem_words", MEM_WORDS)
+        # Output update stages of every wrapper (safe values out of reset).
+        self.upd = model.safe_update_stages(self.params)
 
     # ---------------------------------------------------------------- setup
     def header(self):
@@ -108,17 +121,22 @@ class Bench:
         self.sc.add(C_CONFIG, params.n_tiles, params.tam_w, params.chain_len,
                     params.tam_latency | (params.in_w << 8) | (params.out_w << 16)
                     | (params.casc_w << 24), note="parameters the script assumes")
+        self.sc.add(C_MEMSIZE, self.mem_words, note="pattern memory words")
         self.sc.add(C_TAMSPLIT, self.case.get("tam_fwd", 0),
                     note="TAM latency flops on the forward path")
         for seg, length in enumerate(self.chains):
             self.sc.add(C_CHAIN, seg, length, note=f"core chain {seg}")
         self.memcfg(1, 1, 0)
 
-    def memcfg(self, lat_min, lat_max, stall):
+    def memcfg(self, lat_min, lat_max, stall, after_first=False):
+        """Pattern slave latency and STALL; with after_first, STALL is held
+        off until record 0 of each run is accepted."""
         self.lat = (lat_min, lat_max, stall)
-        self.sc.add(C_MEMCFG, lat_min, lat_max, stall,
+        self.stall_after_first = 1 if after_first else 0
+        self.sc.add(C_MEMCFG, lat_min, lat_max, stall, self.stall_after_first,
                     note=f"pattern slave latency {lat_min}..{lat_max}, "
-                         f"stall {stall}%")
+                         f"stall {stall}%"
+                         + (" after record 0" if after_first else ""))
 
     def alloc(self, words):
         base = self.next_word
@@ -165,6 +183,12 @@ class Bench:
     def readback(self):
         self.wir_scan(self.opcodes, readback=True)
 
+    def wrappers_reset(self):
+        """rst_n or WRSTN: every wrapper NORMAL, update stages safe."""
+        self.opcodes = [model.OP_NORMAL] * self.params.n_tiles
+        self.modes = [model.MODE_NORMAL] * self.params.n_tiles
+        self.upd = model.safe_update_stages(self.params)
+
     def mode_check(self, cycles=40):
         for tile, mode in enumerate(self.modes):
             self.sc.add(C_MODESET, tile, mode)
@@ -172,12 +196,14 @@ class Bench:
 
     # ---------------------------------------------------------------- runs
     def program(self, base_word, pat_count, mask, shift_beats=None,
-                timeout=0, outward=False):
+                timeout=0, outward=False, stop=False, fail_skip=None):
         self.sc.wr("PAT_BASE", base_word * 4)
         self.sc.wr("PAT_COUNT", pat_count)
         self.sc.wr("SHIFT_BEATS", self.shift_beats if shift_beats is None
                    else shift_beats)
-        self.sc.wr("RUN_MODE", 1 if outward else 0)
+        self.sc.wr("RUN_MODE", (1 if outward else 0) | (2 if stop else 0))
+        if fail_skip is not None:
+            self.sc.wr("FAIL_SKIP", fail_skip)
         self.sc.wr("TILE_MASK0", mask & 0xFFFFFFFF)
         self.sc.wr("TILE_MASK1", mask >> 32)
         self.sc.wr("FETCH_TIMEOUT", timeout)
@@ -186,13 +212,16 @@ class Bench:
         self.sc.wr("IRQ_EN", 1, note="interrupt on DONE")
 
     def make_patterns(self, pat_count, directed=False, mask_drop=0.0,
-                      mask_ones=False, accept=None):
+                      mask_ones=False, accept=None, keep=None):
         """A pattern set in memory; with accept, drawn again until
-        accept(pats) holds."""
+        accept(pats) holds; with keep, compared only where keep(pattern,
+        beat) holds."""
         for _ in range(100):
             pats = model.PatternSet(self.params, self.chains, self.shift_beats,
                                     pat_count, self.rng, directed=directed,
                                     mask_drop=mask_drop, mask_ones=mask_ones)
+            if keep is not None:
+                pats.restrict(keep)
             if accept is None or accept(pats):
                 break
         else:
@@ -214,55 +243,94 @@ class Bench:
         self.sc.add(C_ARM, note="arm the run-time monitor")
         self.sc.wr("CTRL", model.CTRL_START, note=note)
 
-    def check_maps(self, fail, abort, done, active):
+    def check_maps(self, fail, abort, done, active, stop=None):
         self.sc.add(C_FAILMAP, fail & 0xFFFFFFFF, fail >> 32,
                     note="FAIL_MAP against the model")
-        for name, value in (("ABORT", abort), ("DONE", done),
-                            ("ACTIVE", active)):
+        maps = (("ABORT", abort), ("DONE", done), ("ACTIVE", active))
+        if stop is not None:
+            maps += (("STOP", stop),)
+        for name, value in maps:
             self.sc.rd(f"{name}_MAP0", value & 0xFFFFFFFF)
             self.sc.rd(f"{name}_MAP1", value >> 32)
         self.maps = {"FAIL": fail, "ABORT": abort, "DONE": done,
                      "ACTIVE": active}
 
-    def check_contexts(self, contexts, campaign_tiles=()):
+    def check_contexts(self, contexts, campaign_tiles=(), ctx2=False):
         for tile in range(self.params.n_tiles):
             ctx = contexts.get(tile, model.Context())
             flags = 1 if tile in campaign_tiles else 0
+            # Bit 1: check DIAG_CTX2 too, bit 8 its first_valid.
+            if ctx2:
+                flags |= 2 | (ctx.ctx2() << 8)
             self.sc.add(C_DIAGCHK, tile, ctx.ctx0(), ctx.ctx1(), flags,
                         note=f"context of tile {tile}")
 
     def run(self, pat_count, mask, faults=None, timing=RT_EXACT,
             directed=False, mask_drop=0.0, campaign=False, during=None,
-            expect_error=0, label="run", figure=False, patterns=None):
-        """A complete inward run, checked against the model."""
+            expect_error=0, label="run", figure=False, patterns=None,
+            stop=False, fail_skip=None, skip_written=True):
+        """A complete inward run, checked against the model.  With stop,
+        RUN_MODE.STOP_ON_FAIL is set; with fail_skip, FAIL_SKIP is written;
+        either also checks STATUS.STOPPED, STOP_MAP and DIAG_CTX2; with
+        skip_written False the run expects fail_skip without writing it (the
+        value a write during the previous run left).  Returns
+        the expected contexts (and sets self.last_stop to the stop's slot
+        index, or None)."""
+        params = self.params
         faults = faults or {}
+        newer = stop or fail_skip is not None
+        skip = fail_skip or 0
         if patterns is None:
             patterns = self.make_patterns(pat_count, directed, mask_drop)
         pats, base = patterns
         self.sc.add(C_PRINT, len(self.sc.cmds), note=label)
-        self.program(base, pat_count, mask)
+        self.program(base, pat_count, mask, stop=stop,
+                     fail_skip=fail_skip if skip_written else None)
         self.inject(faults)
         self.start()
         if during:
             during(self)
-        expected = self.params.run_time(pat_count, self.shift_beats)
-        self.sc.add(C_WAITIRQ, 4 * expected + 4000, note="wait for DONE")
+        beats = self.shift_beats + 1
+        compares = {tile: pats.compares(faults.get(tile, []))
+                    for tile in range(params.n_tiles) if (mask >> tile) & 1}
+        total = params.n_tiles * pat_count * beats
+        first, issued = (model.stop_point(params, pat_count, beats, compares,
+                                          mask) if stop else (None, total))
+        self.last_stop = first
+        if first is None:
+            expected = params.run_time(pat_count, self.shift_beats)
+        else:
+            expected = params.n_tiles + first + 2 * params.tam_latency + 5
+        self.sc.add(C_WAITIRQ, 4 * params.run_time(pat_count, self.shift_beats)
+                    + 4000, note="wait for DONE")
         if timing is not None:
-            # Bit 4 of the mode asks for FIGURE lines.
-            self.sc.add(C_RUNTIME, expected, timing | (16 if figure else 0),
+            # Bit 4 asks for FIGURE lines, bits 5 and 6 tag stop on fail,
+            # bit 7 STALL held off until record 0.
+            tags = (16 if figure else 0) | (32 if stop and first is None else 0)
+            tags |= 64 if first is not None else 0
+            tags |= 128 if self.stall_after_first else 0
+            self.sc.add(C_RUNTIME, expected, timing | tags,
                         self.lat[1], self.lat[2], note=f"run time {expected}")
         contexts = {}
         fail = 0
-        for tile in range(self.params.n_tiles):
-            if not (mask >> tile) & 1:
-                continue
-            ctx = pats.context(faults.get(tile, []))
+        for tile, rows in compares.items():
+            ctx = model.context_of(
+                rows, skip, issued,
+                lambda pat, beat, tile=tile: (params.n_tiles
+                                              * (beats * pat + beat) + tile))
             contexts[tile] = ctx
             if ctx.fail:
                 fail |= 1 << tile
             self.expected_txt.append(
                 f"{label} tile {tile}: ctx0={ctx.ctx0():08x} "
-                f"ctx1={ctx.ctx1():08x} faults={faults.get(tile, [])}")
+                f"ctx1={ctx.ctx1():08x} ctx2={ctx.ctx2():x} "
+                f"faults={faults.get(tile, [])}")
+        if first is not None:
+            self.expected_txt.append(
+                f"{label}: stop at slot {first} (pattern "
+                f"{first // (params.n_tiles * beats)}, beat "
+                f"{first // params.n_tiles % beats}, tile "
+                f"{first % params.n_tiles}), {issued} of {total} slots issued")
         for tile, flist in faults.items():
             for fault in flist:
                 self.faults_txt.append(
@@ -271,17 +339,29 @@ class Bench:
                     f"stuck-at-{fault[2]} detected="
                     f"{contexts.get(tile, model.Context()).fail}")
         status = (model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
-                  | self.wsc_ext)
-        self.sc.rd("STATUS", status, 0xFF, note="STATUS after the run")
+                  | self.wsc_ext | (model.ST_STOPPED if first is not None else 0))
+        self.sc.rd("STATUS", status, 0x1FF if newer else 0xFF,
+                   note="STATUS after the run")
         self.status = status
         self.sc.rd("ERROR", expect_error, model.ERR_ALL)
         self.sc.rd("IRQ_STATUS", 1, 1)
-        self.check_maps(fail, 0, mask, mask)
-        self.sc.add(C_STROBECHK, pat_count, self.shift_beats,
-                    mask & 0xFFFFFFFF, mask >> 32,
-                    note="strobes per tile")
+        stopped = first is not None
+        self.check_maps(fail, 0, 0 if stopped else mask, mask,
+                        stop=(mask if stopped else 0) if newer else None)
+        if stopped:
+            for tile in range(params.n_tiles):
+                counts = (model.strobe_counts(params, beats, self.shift_beats,
+                                              issued, tile)
+                          if (mask >> tile) & 1 else [0, 0, 0])
+                self.sc.add(C_STROBETILE, tile, *counts,
+                            note=f"tile {tile} strobes up to the stop")
+        else:
+            self.sc.add(C_STROBECHK, pat_count, self.shift_beats,
+                        mask & 0xFFFFFFFF, mask >> 32,
+                        note="strobes per tile")
         self.check_contexts(contexts,
-                            campaign_tiles=faults.keys() if campaign else ())
+                            campaign_tiles=faults.keys() if campaign else (),
+                            ctx2=newer)
         return contexts
 
     def outward_patterns(self, pat_count, pi_value):
@@ -301,11 +381,15 @@ class Bench:
         return pats, base
 
     def outward_run(self, pat_count, mask, wire_faults=None, label="outward",
-                    figure=False, locate=None, pi_value=None):
+                    figure=False, locate=None, pi_value=None,
+                    locate_multi=None):
         """A complete outward run over the cascade ring, checked against the
         model; wire_faults is {pair: {wire: kind}}.  With locate = (pair,
         wires), the testbench maps the reported first failure back to a tile
-        pair and wires and counts the fault located when they match."""
+        pair and wires and counts the fault located when they match.  With
+        locate_multi = (tiles, {pair: wires}), it does so for every failing
+        tile of the mask `tiles`, one count per injected pair.  Tiles outside
+        `mask` keep their update stages (self.upd) on their outputs."""
         params = self.params
         sc = self.sc
         wire_faults = wire_faults or {}
@@ -329,7 +413,8 @@ class Bench:
         sc.add(C_WAITIRQ, 4 * expected + 4000, note="wait for DONE")
         sc.add(C_RUNTIME, expected, RT_EXACT | (16 if figure else 0),
                self.lat[1], self.lat[2], note=f"outward run time {expected}")
-        contexts = pats.contexts(wire_faults, mask)
+        contexts, upd = pats.contexts(wire_faults, mask, upd0=self.upd)
+        self.upd = upd
         fail = 0
         for tile, ctx in contexts.items():
             if ctx.fail:
@@ -353,16 +438,30 @@ class Bench:
         sc.add(C_STROBEOUT, pat_count, shift_beats, mask & 0xFFFFFFFF,
                mask >> 32, note="outward strobes per tile")
         # After the last update beat every active tile drives the last
-        # pattern's load on its outputs (the ring's fault is after them).
+        # pattern's load on its outputs (the ring's fault is after them); an
+        # inactive tile still drives what its update stages held before.
         drive = sum(bit << k for k, bit in enumerate(pats.drives[-1]))
         for tile in range(params.n_tiles):
+            held = sum(bit << k for k, bit in enumerate(upd[tile]))
             if (mask >> tile) & 1:
+                if held != drive:
+                    sys.exit("model: an active tile's update stages differ")
                 sc.add(C_OUTCHK, tile, drive, (1 << params.n_out) - 1,
                        note=f"tile {tile} outputs from its update stages")
+            elif locate_multi is not None:
+                sc.add(C_OUTCHK, tile, held, (1 << params.n_out) - 1,
+                       note=f"inactive tile {tile} holds its update stages")
         self.check_contexts(contexts)
         if locate is not None:
             pair, wires = locate
             sc.add(C_CASCLOC, pair, wires, note=f"locate the fault of pair {pair}")
+        if locate_multi is not None:
+            tiles, expect = locate_multi
+            for pair, wires in sorted(expect.items()):
+                sc.add(C_CASCEXP, pair, wires,
+                       note=f"pair {pair} has a fault on wires 0x{wires:x}")
+            sc.add(C_CASCLOCM, tiles & 0xFFFFFFFF, tiles >> 32,
+                   note="locate every fault from the failing tiles")
         for pair, wires in sorted(wire_faults.items()):
             for wire in sorted(wires):
                 sc.add(C_CASC, pair, wire, model.W_NONE, note="clear the wire")
@@ -459,8 +558,7 @@ class Bench:
         sc.rd("IRQ_STATUS", 1, 1)
         self.check_maps(0, all_tiles, 0, all_tiles)
         self.check_contexts({})
-        self.opcodes = [model.OP_NORMAL] * n_tiles
-        self.modes = [model.MODE_NORMAL] * n_tiles
+        self.wrappers_reset()
         self.readback()
         self.mode_check(40)
 
@@ -484,8 +582,7 @@ class Bench:
 
     def pin_reset(self):
         self.sc.add(C_PINRESET, 4, note="pin reset")
-        self.opcodes = [model.OP_NORMAL] * self.params.n_tiles
-        self.modes = [model.MODE_NORMAL] * self.params.n_tiles
+        self.wrappers_reset()
         self.status = 0
         self.maps = {"FAIL": 0, "ABORT": 0, "DONE": 0, "ACTIVE": 0}
         self.sc.rd("STATUS", 0, note="STATUS at reset")
@@ -501,8 +598,8 @@ class Bench:
     def write(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)
         self.sc.write(out_dir)
-        top = MEM_WORDS
-        if self.mem and max(self.mem) >= MEM_WORDS:
+        top = self.mem_words
+        if self.mem and max(self.mem) >= top:
             sys.exit("pattern memory image exceeds the testbench memory")
         with open(os.path.join(out_dir, "mem.hex"), "w") as mem_file:
             for word in range(top):
@@ -569,8 +666,7 @@ def test_wir(bench):
     bench.broadcast(model.OP_ISOLATE)
     bench.mode_check(20)
     bench.ser(model.SER_RESET, note="wrapper reset")
-    bench.opcodes = [model.OP_NORMAL] * params.n_tiles
-    bench.modes = [model.MODE_NORMAL] * params.n_tiles
+    bench.wrappers_reset()
     bench.readback()
     bench.mode_check(60)
     # OP 3 is refused; ERROR is write-one-to-clear.
@@ -793,8 +889,7 @@ def test_corner(bench):
     sc.rd("PAT_COUNT", pat_count, note="registers keep their values")
     sc.rd("ABORT_MAP0", all_tiles & 0xFFFFFFFF)
     sc.rd("DONE_MAP0", 0)
-    bench.opcodes = [model.OP_NORMAL] * params.n_tiles
-    bench.modes = [model.MODE_NORMAL] * params.n_tiles
+    bench.wrappers_reset()
     bench.readback()
     bench.mode_check(40)
     bench.broadcast(model.OP_INTEST)
@@ -820,18 +915,15 @@ def test_corner(bench):
                   label="run after the soft resets")
 
 
-def test_outward(bench):
+def outward_setup(bench):
+    """EXTEST in every wrapper over the serial chain, read back, port check,
+    and the testbench's wire map: which cascade wire each lane and beat
+    unloads (the rest are other cells or masked)."""
     params = bench.params
     sc = bench.sc
-    pat_count = bench.case.get("pat_count", 6)
-    n_faults = bench.case.get("wire_faults", 12)
-    all_tiles = bench.all_tiles
-    # EXTEST in every wrapper over the serial chain, read back, port check.
     bench.broadcast(model.OP_EXTEST)
     bench.readback()
     bench.mode_check(20)
-    # The testbench's wire map: which cascade wire each lane and beat
-    # unloads (the rest are other cells or masked).
     geometry = model.OutwardPatternSet(params, model.wbr_length(params)[1], 2,
                                        random.Random(0), 0)
     for beat in range(geometry.shift_beats):
@@ -840,6 +932,610 @@ def test_outward(bench):
             if wire is not None:
                 sc.add(C_WIREMAP, beat, seg, wire + 1,
                        note=f"beat {beat} lane {seg} unloads cascade wire {wire}")
+
+
+def pick_wire(bench, kind):
+    """A random wire for a fault of `kind` and the wires it touches."""
+    top = bench.params.casc_w - 1 if kind == model.W_SWAP else bench.params.casc_w
+    wire = bench.rng.randrange(top)
+    return wire, (3 << wire) if kind == model.W_SWAP else (1 << wire)
+
+
+def test_outward_multi(bench):
+    """Outward runs with two cascade wire faults at once on different tile
+    pairs, then with inactive tiles in the mask."""
+    params = bench.params
+    sc = bench.sc
+    n_tiles = params.n_tiles
+    pat_count = bench.case.get("pat_count", 6)
+    runs = bench.case.get("multi_runs", 4)
+    all_tiles = bench.all_tiles
+    kinds = [model.W_SA0, model.W_SA1, model.W_SWAP]
+    outward_setup(bench)
+    bench.outward_run(pat_count, all_tiles, label="outward run, fault-free")
+    # Two faults a run, every tile active: neighbouring pairs (0->1 and
+    # 1->2), the wrap-around pair with another, then random pairs.
+    pair_sets = [(0, 1), (n_tiles - 1, n_tiles // 2)]
+    while len(pair_sets) < runs:
+        pair_sets.append(tuple(bench.rng.sample(range(n_tiles), 2)))
+    for index, pairs in enumerate(pair_sets):
+        faults, expect, names = {}, {}, []
+        for offset, pair in enumerate(pairs):
+            kind = kinds[(index + offset) % 3]
+            wire, wires = pick_wire(bench, kind)
+            faults[pair] = {wire: kind}
+            expect[pair] = wires
+            names.append(f"pair {pair} wire {wire} "
+                         f"{model.WIRE_FAULT_NAMES[kind]}")
+        bench.outward_run(pat_count, all_tiles, wire_faults=faults,
+                          locate_multi=(all_tiles, expect),
+                          label="outward run, two faults: " + ", ".join(names))
+    # Inactive tiles: no strobe, their outputs keep the update stages of the
+    # last run, which the next tile captures; a tile whose upstream tile is
+    # active is checked for location, every tile against the model.
+    inactive = sorted({2, 3, n_tiles - 1}) if n_tiles >= 8 else [1]
+    mask = all_tiles
+    for tile in inactive:
+        mask &= ~(1 << tile)
+    clean = 0
+    for tile in range(n_tiles):
+        if (mask >> tile) & 1 and (mask >> ((tile - 1) % n_tiles)) & 1:
+            clean |= 1 << tile
+    bench.outward_run(pat_count, mask, locate_multi=(clean, {}),
+                      label=f"outward run, tiles {inactive} inactive")
+    # Two locatable faults between active tiles, one into an inactive tile
+    # (nothing may show) and one out of an inactive tile.
+    drivers = [tile for tile in range(n_tiles) if (clean >> ((tile + 1) % n_tiles)) & 1]
+    pairs = bench.rng.sample(drivers, 2)
+    faults, expect = {}, {}
+    for offset, pair in enumerate(pairs):
+        kind = kinds[offset % 3]
+        wire, wires = pick_wire(bench, kind)
+        faults[pair] = {wire: kind}
+        expect[pair] = wires
+    into = (inactive[0] - 1) % n_tiles
+    if into not in faults:
+        faults[into] = {0: model.W_SA1}
+    out_of = inactive[-1]
+    if out_of not in faults and out_of != into:
+        faults[out_of] = {1: model.W_SA0}
+    bench.outward_run(pat_count, mask, wire_faults=faults,
+                      locate_multi=(clean, expect),
+                      label=f"outward run, tiles {inactive} inactive, faults "
+                            f"{sorted(faults.items())}")
+    bench.outward_run(pat_count, all_tiles,
+                      label="outward run, fault-free, every tile again")
+    sc.add(C_CASCFIG, 0, note="cascade fault figure")
+    sc.add(C_PISET, 0, 0, note="primary inputs random again")
+    bench.broadcast(model.OP_NORMAL)
+    bench.readback()
+    bench.mode_check(20)
+
+
+def serial_loads(bench, rounds):
+    """Output-cell loads of every tile for `rounds` chain-long scans: the
+    first two drive alternating cascade bits and their complement (every
+    wire both values, every neighbour pair different, odd tiles inverted),
+    the rest random."""
+    params = bench.params
+    casc = (1 << params.casc_w) - 1
+    alternate = sum(1 << wire for wire in range(0, params.casc_w, 2))
+    loads = []
+    for rnd in range(rounds):
+        row = []
+        for tile in range(params.n_tiles):
+            value = bench.rng.getrandbits(params.n_out)
+            if rnd < 2:
+                pattern = alternate ^ (casc if tile % 2 else 0)
+                pattern ^= casc if rnd == 1 else 0
+                value = (value & ~casc) | pattern
+            row.append(value)
+        loads.append(row)
+    return loads
+
+
+def serial_extest(bench, loads, pi_value, wire_faults=None, locate=None,
+                  label="serial EXTEST"):
+    """Chain-long DR scans of every wrapper's WBR over the daisy chain with
+    the serial controller's raw scans, CaptureWR before the first part and
+    UpdateWR after the last: each scan unloads what the input cells captured
+    from the cascade wires and the primary inputs, and loads the output
+    cells with the next round's values.  SER_DOUT is checked against the
+    model on every known bit; with locate = (pair, wires) the testbench also
+    compares it with the fault-free ring and names the tile pair."""
+    params = bench.params
+    sc = bench.sc
+    wire_faults = wire_faults or {}
+    pis = [pi_value] * params.n_tiles
+    chain = model.SerialWbrChain(params, upd=bench.upd)
+    ref = model.SerialWbrChain(params, upd=bench.upd)
+    sc.add(C_PRINT, len(sc.cmds), note=label)
+    sc.add(C_PISET, pi_value, 1,
+           note=f"primary inputs of every tile 0x{pi_value:x}, held")
+    for pair, wires in sorted(wire_faults.items()):
+        for wire, kind in sorted(wires.items()):
+            sc.add(C_CASC, pair, wire, kind,
+                   note=f"pair {pair}->{(pair + 1) % params.n_tiles} wire "
+                        f"{wire} {model.WIRE_FAULT_NAMES[kind]}")
+    if locate is not None:
+        sc.add(C_SERLOCCLR, note="clear the serial differences")
+    for rnd, row in enumerate(loads):
+        chain.capture(pis, wire_faults)
+        ref.capture(pis, {})
+        bits = chain.load_bits(row)
+        parts = [bits[i:i + 32] for i in range(0, len(bits), 32)]
+        for index, part in enumerate(parts):
+            got = chain.shift(part)
+            want = ref.shift(part)
+            din = sum(bit << i for i, bit in enumerate(part))
+            dout = sum((bit or 0) << i for i, bit in enumerate(got))
+            known = sum(1 << i for i, bit in enumerate(got) if bit is not None)
+            above = 0xFFFFFFFF & ~((1 << len(part)) - 1)
+            bench.ser(model.SER_SCAN, din=din, length=len(part), target_dr=1,
+                      capture=1 if index == 0 else 0,
+                      update=1 if index == len(parts) - 1 else 0,
+                      note=f"{label}: round {rnd} part {index}")
+            sc.rd("SER_DOUT", dout, known | above,
+                  note=f"round {rnd} part {index} received")
+            if locate is not None:
+                ref_word = sum((bit or 0) << i for i, bit in enumerate(want))
+                sc.add(C_SERDIFF, 32 * index, len(part), ref_word, known,
+                       note="against the fault-free ring")
+        chain.update()
+        ref.update()
+    bench.upd = [list(tile.upd) for tile in chain.tiles]
+    for tile, values in enumerate(bench.upd):
+        drive = sum(bit << k for k, bit in enumerate(values))
+        sc.add(C_OUTCHK, tile, drive, (1 << params.n_out) - 1,
+               note=f"tile {tile} outputs from its update stages")
+    if locate is not None:
+        pair, wires = locate
+        sc.add(C_SERLOC, pair, wires, note=f"locate the fault of pair {pair}")
+    for pair, wires in sorted(wire_faults.items()):
+        for wire in sorted(wires):
+            sc.add(C_CASC, pair, wire, model.W_NONE, note="clear the wire")
+
+
+def test_extest_serial(bench):
+    """Serial EXTEST through the engine: every WBR over the daisy chain,
+    the cascade wires tested serially, stuck and swapped wires located."""
+    params = bench.params
+    sc = bench.sc
+    n_tiles = params.n_tiles
+    rounds = bench.case.get("serial_rounds", 5)
+    n_faults = bench.case.get("wire_faults", 4)
+    pi_bits = params.n_in - params.casc_w
+    bench.broadcast(model.OP_EXTEST)
+    bench.readback()
+    bench.mode_check(20)
+    geometry = model.SerialWbrChain(params)
+    for shift in range(geometry.length):
+        cell = geometry.cascade_cell_at(shift)
+        if cell is not None:
+            sc.add(C_SERMAP, shift, cell[0], cell[1] + 1,
+                   note=f"shift {shift} receives tile {cell[0]} wire {cell[1]}")
+    serial_extest(bench, serial_loads(bench, rounds),
+                  bench.rng.getrandbits(pi_bits), label="serial EXTEST, fault-free")
+    serial_extest(bench, serial_loads(bench, rounds),
+                  bench.rng.getrandbits(pi_bits),
+                  label="serial EXTEST, fault-free, other primary inputs")
+    kinds = [model.W_SA0, model.W_SA1, model.W_SWAP]
+    pairs = [0, n_tiles - 1] + [bench.rng.randrange(n_tiles)
+                                for _ in range(n_faults)]
+    for index in range(n_faults):
+        kind = kinds[index % 3]
+        wire, wires = pick_wire(bench, kind)
+        pair = pairs[index]
+        serial_extest(bench, serial_loads(bench, rounds),
+                      bench.rng.getrandbits(pi_bits),
+                      wire_faults={pair: {wire: kind}}, locate=(pair, wires),
+                      label=f"serial EXTEST, pair {pair} wire {wire} "
+                            f"{model.WIRE_FAULT_NAMES[kind]}")
+    sc.add(C_CASCFIG, 1, note="serial cascade fault figure")
+    sc.add(C_PISET, 0, 0, note="primary inputs random again")
+    bench.broadcast(model.OP_NORMAL)
+    bench.readback()
+    bench.mode_check(20)
+
+
+def test_n64(bench):
+    """Inward runs at the latency bound, at the bound with random STALL after
+    record 0, with random latency and STALL inside it, beyond it, and one
+    fault campaign run, at any N_TILES (the case sets 64)."""
+    params = bench.params
+    n_tiles = params.n_tiles
+    pat_count = bench.case.get("pat_count", 4)
+    all_tiles = bench.all_tiles
+    bound = n_tiles - 2
+    bench.broadcast(model.OP_INTEST)
+    bench.readback()
+    bench.mode_check(10)
+    faults = bench.random_faults([1, n_tiles // 2, n_tiles - 2])
+    bench.memcfg(bound, bound, 0)
+    bench.run(pat_count, all_tiles, faults=faults, timing=RT_EXACT,
+              figure=True, label=f"latency {bound}, the bound")
+    # At the bound record 0 has no room for a STALL clock; every later record
+    # is stalled at random (the prefetch covers them).
+    bench.memcfg(bound, bound, bench.case.get("bound_stall_pct", 50),
+                 after_first=True)
+    bench.run(bench.case.get("bound_stall_patterns", pat_count), all_tiles,
+              faults=faults, timing=RT_INSIDE, figure=True,
+              label=f"latency {bound}, random STALL after record 0")
+    bench.memcfg(1, bound // 2, bench.case.get("stall_pct", 20))
+    bench.run(pat_count, all_tiles, faults=faults, timing=RT_INSIDE,
+              figure=True, label="random latency and STALL inside the bound")
+    beyond = n_tiles + 8
+    bench.memcfg(beyond, beyond, 0)
+    bench.run(pat_count, all_tiles, faults=bench.random_faults([0, n_tiles - 1]),
+              timing=RT_STALLED, figure=True,
+              label=f"latency {beyond}, beyond the bound")
+    bench.memcfg(1, 1, 0)
+    faulty = bench.rng.sample(range(n_tiles), bench.case.get("faulty", 40))
+    bench.run(bench.case.get("campaign_patterns", 10), all_tiles,
+              faults=bench.random_faults(sorted(faulty)), campaign=True,
+              label=f"fault campaign run, {len(faulty)} faulty tiles")
+    bench.sc.add(C_FIGURE, 0, 1, note="located faults of the run, logged")
+    bench.readback()
+
+
+def test_saturation(bench):
+    """A run long enough for one tile's fail count to saturate at 0xFFFF."""
+    params = bench.params
+    pat_count = bench.case.get("pat_count", 4700)
+    bench.broadcast(model.OP_INTEST)
+    bench.readback()
+    tile = model.Tile(params, bench.chains)
+    # Every core chain's tail and every core output stuck at 0: every bit
+    # the tile unloads reads 0, so every compare of a lane expecting 1 fails.
+    heavy = [(model.F_CELL, tile.offset[seg] + bench.chains[seg] - 1, 0)
+             for seg in range(params.tam_w)]
+    heavy += [(model.F_OUT, k, 0) for k in range(params.n_out)]
+    faults = {1: heavy}
+    faults.update(bench.random_faults([2]))
+    contexts = bench.run(pat_count, bench.all_tiles, faults=faults,
+                         figure=True, label="fail-count saturation run")
+    if contexts[1].fail_count != model.FAIL_COUNT_MAX:
+        sys.exit(f"the case does not saturate: {contexts[1].fail_total} fails")
+    if contexts[2].fail_count >= model.FAIL_COUNT_MAX:
+        sys.exit("the light fault saturates too")
+    bench.faults_txt.append(f"tile 1: {contexts[1].fail_total} failing "
+                            f"compares, count reads 0xFFFF")
+    # The two faulty tiles' contexts again, with their fail counts as figures.
+    for index in (1, 2):
+        ctx = contexts[index]
+        bench.sc.add(C_DIAGCHK, index, ctx.ctx0(), ctx.ctx1(), 4,
+                     note=f"tile {index} fail count "
+                          f"({ctx.fail_total} failing compares)")
+
+
+def find_fault(bench, pats, tile, accept, tries=3000):
+    """A random single fault on `tile` whose compares [(pattern, beat,
+    fail)] satisfy accept(rows)."""
+    for _ in range(tries):
+        faults = bench.random_faults([tile])[tile]
+        rows = pats.compares(faults)
+        if accept(rows):
+            return faults, rows
+    sys.exit(f"no fault on tile {tile} meets the case's condition")
+
+
+def fail_count(rows):
+    return sum(1 for _, _, fail in rows if fail)
+
+
+def test_fail_walk(bench):
+    """FAIL_SKIP: every fail of three faulty tiles listed by rerunning the
+    same pattern set with FAIL_SKIP = 0, 1, 2, ..., and beyond the counts."""
+    params = bench.params
+    n_tiles = params.n_tiles
+    pat_count = bench.case.get("pat_count", 6)
+    all_tiles = bench.all_tiles
+    bench.broadcast(model.OP_INTEST)
+    bench.readback()
+    patterns = bench.make_patterns(pat_count)
+    pats = patterns[0]
+    tiles = bench.rng.sample(range(n_tiles), 3)
+    heavy_lo = bench.case.get("heavy_min", 8)
+    heavy_hi = bench.case.get("heavy_max", 20)
+    light_lo, light_hi = bench.case.get("light_min", 2), bench.case.get("light_max", 5)
+    faults, counts = {}, {}
+    for index, tile in enumerate(tiles):
+        low, high = (heavy_lo, heavy_hi) if index == 0 else (light_lo, light_hi)
+        faults[tile], rows = find_fault(
+            bench, pats, tile, lambda rows, low=low, high=high:
+            low <= fail_count(rows) <= high)
+        counts[tile] = fail_count(rows)
+        walk = [(pat, beat, fail) for pat, beat, fail in rows if fail]
+        bench.expected_txt.append(
+            f"fail list of tile {tile} ({counts[tile]} fails): "
+            + ", ".join(f"p{pat} b{beat} 0x{fail:02x}" for pat, beat, fail in walk))
+    if counts[tiles[0]] <= max(counts[tiles[1]], counts[tiles[2]]):
+        sys.exit("the heavy tile does not have the most fails")
+    top = max(counts.values())
+    bench.sc.add(C_WALKFIG, 1, note="count the listed fails from here")
+    for skip in range(top + 1):
+        bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+                  fail_skip=skip, label=f"fail walk, FAIL_SKIP {skip}")
+    bench.sc.add(C_WALKFIG, 0, sum(counts.values()),
+                 note=f"{sum(counts.values())} fails listed")
+    for skip in (top + 7, 0xFFFF):
+        bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+                  fail_skip=skip, label=f"FAIL_SKIP {skip}, beyond every count")
+    # FAIL_SKIP is latched at START: a write during a run changes nothing.
+    def skip_mid_run(bench):
+        bench.sc.add(C_WAIT, 40)
+        bench.sc.wr("FAIL_SKIP", 1, note="FAIL_SKIP written during the run")
+    bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+              fail_skip=0, during=skip_mid_run,
+              label="FAIL_SKIP 0, written mid-run")
+    bench.sc.rd("FAIL_SKIP", 1, 0xFFFF, note="FAIL_SKIP reads back")
+    bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+              fail_skip=1, skip_written=False,
+              label="FAIL_SKIP 1 from the mid-run write, at the next START")
+    bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+              fail_skip=0, label="FAIL_SKIP 0 again")
+
+
+def test_stop(bench):
+    """Stop on fail: fault-free, at a model-chosen slot mid-run with a
+    drained failing slot and an inactive faulty tile, at the last slot that
+    still stops, one slot later (where the geometry allows), with FAIL_SKIP,
+    and with random faults."""
+    params = bench.params
+    n_tiles = params.n_tiles
+    latency = params.tam_latency
+    pat_count = bench.case.get("pat_count", 4)
+    shift_beats = bench.shift_beats
+    beats = shift_beats + 1
+    total = n_tiles * pat_count * beats
+    all_tiles = bench.all_tiles
+    bench.broadcast(model.OP_INTEST)
+    bench.readback()
+
+    def fails_at(pat, beat):
+        return lambda rows: any(fail for p, b, fail in rows
+                                if (p, b) == (pat, beat))
+
+    bench.run(pat_count, all_tiles, stop=True, fail_skip=0, figure=True,
+              label="stop on fail, fault-free: the normal run time")
+    # Mid-run: nothing compared before (pattern 1, beat L/2); tile a and the
+    # tile after it fail there (the second in a drained slot); tile c fails
+    # only later; tile d, inactive, fails there too.
+    target = (1, shift_beats // 2)
+    patterns = bench.make_patterns(pat_count,
+                                   keep=lambda pat, beat: (pat, beat) >= target)
+    pats = patterns[0]
+    tile_a = bench.rng.randrange(1, n_tiles - 2)
+    tile_b = tile_a + 1
+    tile_c = (tile_a + 2) % n_tiles
+    tile_d = tile_a - 1
+    faults = {}
+    faults[tile_a], _ = find_fault(bench, pats, tile_a, fails_at(*target))
+    faults[tile_b], _ = find_fault(bench, pats, tile_b, fails_at(*target))
+    faults[tile_c], _ = find_fault(
+        bench, pats, tile_c,
+        lambda rows: not fails_at(*target)(rows) and fail_count(rows) > 0)
+    faults[tile_d], _ = find_fault(bench, pats, tile_d, fails_at(*target))
+    mask = all_tiles & ~(1 << tile_d)
+    bench.run(pat_count, mask, faults=faults, patterns=patterns, stop=True,
+              fail_skip=0, figure=True,
+              label=f"stop at pattern {target[0]} beat {target[1]} tile {tile_a}")
+    if bench.last_stop != n_tiles * (beats * target[0] + target[1]) + tile_a:
+        sys.exit("model: the mid-run stop is not at the chosen slot")
+    # The same with FAIL_SKIP 1.
+    bench.run(pat_count, mask, faults=faults, patterns=patterns, stop=True,
+              fail_skip=1, label="the same stop with FAIL_SKIP 1")
+    # Late: only the last shift beat compared. The last tile whose slot there
+    # still stops the run, and, where the latency allows, the next one,
+    # which does not.
+    last = (pat_count - 1, shift_beats - 1)
+    patterns = bench.make_patterns(pat_count,
+                                   keep=lambda pat, beat: (pat, beat) == last)
+    pats = patterns[0]
+    base_slot = total - 2 * n_tiles
+    stop_tile = min(n_tiles - 1, 2 * n_tiles - 3 - latency)
+    cases = [(stop_tile, True)]
+    if 2 * n_tiles - 2 - latency <= n_tiles - 1:
+        cases.append((2 * n_tiles - 2 - latency, False))
+    for tile, stops in cases:
+        fault, _ = find_fault(bench, pats, tile, fails_at(*last))
+        bench.run(pat_count, all_tiles, faults={tile: fault}, patterns=patterns,
+                  stop=True, fail_skip=0, figure=True,
+                  label=f"first fail at slot {base_slot + tile} of {total}: "
+                        + ("the last that stops" if stops else "too late to stop"))
+        if (bench.last_stop is not None) != stops:
+            sys.exit("model: the late stop case is not where it should be")
+    # Random faults on four tiles, the whole pattern set compared.
+    patterns = bench.make_patterns(pat_count)
+    faults = bench.random_faults(bench.rng.sample(range(n_tiles), 4))
+    bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+              stop=True, fail_skip=0, label="stop on fail, random faults")
+    # The same without STOP_ON_FAIL: the whole run.
+    bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
+              fail_skip=0, label="the same faults without stop on fail")
+
+
+def load_wbr(bench):
+    """EXTEST, then one chain-long scan (CaptureWR first, UpdateWR last) that
+    leaves every update stage and input cell at a random value away from
+    the safe value; the testbench is told them.  Returns the chain model."""
+    params = bench.params
+    sc = bench.sc
+    n_tiles = params.n_tiles
+    bench.broadcast(model.OP_EXTEST)
+    bench.readback()
+    chain = model.SerialWbrChain(params, upd=bench.upd)
+    out_mask = (1 << params.n_out) - 1
+    in_mask = (1 << params.n_in) - 1
+    loads = [(bench.rng.getrandbits(params.n_out) | 1) ^ (model.OUT_SAFE_WORD & out_mask)
+             for _ in range(n_tiles)]
+    in_loads = [(bench.rng.getrandbits(params.n_in) | 1) ^ (model.IN_SAFE_WORD & in_mask)
+                for _ in range(n_tiles)]
+    bits = chain.load_bits(loads, in_loads)
+    parts = [bits[i:i + 32] for i in range(0, len(bits), 32)]
+    for index, part in enumerate(parts):
+        chain.shift(part)
+        bench.ser(model.SER_SCAN, sum(bit << i for i, bit in enumerate(part)),
+                  length=len(part), target_dr=1, capture=1 if index == 0 else 0,
+                  update=1 if index == len(parts) - 1 else 0,
+                  note=f"WBR load part {index}")
+    chain.update()
+    bench.upd = [list(tile.upd) for tile in chain.tiles]
+    bench.in_loads = in_loads
+    for tile in range(n_tiles):
+        upd = sum(bit << k for k, bit in enumerate(bench.upd[tile]))
+        if upd != loads[tile]:
+            sys.exit("model: the WBR load missed an update stage")
+        sc.add(C_WBRSET, tile, upd, in_loads[tile],
+               note=f"tile {tile} update stages and input cells")
+    return chain
+
+
+def test_modes(bench):
+    """Glitch-free mode change: a sequence of broadcasts through every
+    ordered pair of instructions (an undefined opcode among them), every
+    tile's outputs, core inputs, clock and scan enable checked every clock,
+    with the WBR loaded with known values so that every source shows."""
+    sc = bench.sc
+    load_wbr(bench)
+    # Every ordered pair of instructions, self-changes included.
+    opcodes = [model.OP_NORMAL, model.OP_INTEST, model.OP_EXTEST,
+               model.OP_ISOLATE, model.OP_BYPASS, 0x9]
+    walk = model.euler_circuit(opcodes, model.OP_EXTEST)
+    sc.add(C_WATCH, 1, model.MODE_EXTEST, note="watch every clock from here")
+    transits = 0
+    for old, new in zip(walk, walk[1:]):
+        old_mode, new_mode = model.opcode_mode(old), model.opcode_mode(new)
+        clocks = model.mode_change(old_mode, new_mode)
+        if len(clocks) == 2:
+            if [model.pair_source(pair) for pair in clocks[0]] != [model.SRC_SAFE] * 2:
+                sys.exit("model: an intermediate clock with a source not safe")
+            transits += 1
+        sc.add(C_WATCHNEXT, new_mode, 1 if len(clocks) == 2 else 0,
+               note=f"{old:x} -> {new:x}: {len(clocks)} edge(s)")
+        bench.broadcast(new)
+        sc.add(C_WAIT, 3)
+    sc.add(C_WATCH, 0, 0, len(walk) - 1, transits,
+           note=f"{len(walk) - 1} changes, {transits} in two edges")
+    bench.readback()
+    bench.mode_check(20)
+
+
+def ext_push(bench, action, data=0, expect=None, note=""):
+    bench.sc.add(C_EXTPUSH, action, data, 0 if expect is None else 1,
+                 expect or 0, note=note)
+
+
+def ext_push_wir(bench, opcode, expect_opcode=None, note=""):
+    """N_TILES * 4 external WIR shifts loading `opcode` into every tile; with
+    expect_opcode, WSO checked against that opcode's chain bits."""
+    params = bench.params
+    bits = model.wir_bits(params, [opcode] * params.n_tiles)
+    want = (model.wir_bits(params, [expect_opcode] * params.n_tiles)
+            if expect_opcode is not None else [None] * len(bits))
+    for index, (bit, expect) in enumerate(zip(bits, want)):
+        ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_SHIFT, bit, expect,
+                 note=f"{note} shift {index}" if index == 0 else "")
+
+
+def watch_next(bench, old_mode, targets, note):
+    """Queue the watch's expectation for a WIR update: the pairs must be safe
+    in every intermediate clock."""
+    clocks = model.select_walk(old_mode, targets)
+    for pairs in clocks[:-1]:
+        if [model.pair_source(pair) for pair in pairs] != [model.SRC_SAFE] * 2:
+            sys.exit("model: an intermediate clock with a source not safe")
+    bench.sc.add(C_WATCHNEXT, targets[-1], len(clocks) - 1,
+                 note=f"{note}: {len(clocks) - 1} intermediate clock(s)")
+    return len(clocks) - 1
+
+
+def test_modes_ext(bench):
+    """The intermediate clock of a two-edge change with WSC actions in it,
+    through the external WSC source (one action a clock, back to back): a
+    CaptureWR there reads the new instruction, WRSTN there ends in NORMAL two
+    edges later, and a data-register shift there moves nothing."""
+    params = bench.params
+    sc = bench.sc
+    n_tiles = params.n_tiles
+    chain = load_wbr(bench)
+    sc.wr("WSC_SEL", 1, note="the wrappers' WSC from the external source")
+    sc.add(C_WATCH, 1, model.MODE_EXTEST, note="watch every clock from here")
+    transits = 0
+    changes = 0
+    # EXTEST -> INTEST with CaptureWR in the intermediate clock: the shift
+    # that follows reads INTEST out of every tile.
+    transits += watch_next(bench, model.MODE_EXTEST, [model.MODE_INTEST],
+                           "EXTEST -> INTEST")
+    transits += watch_next(bench, model.MODE_INTEST, [model.MODE_INTEST],
+                           "INTEST -> INTEST")
+    changes += 2
+    ext_push_wir(bench, model.OP_INTEST, note="INTEST")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_CAPTURE,
+             note="CaptureWR in the intermediate clock")
+    ext_push_wir(bench, model.OP_INTEST, expect_opcode=model.OP_INTEST,
+                 note="read back")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
+    sc.add(C_EXTRUN, note="run the external sequence")
+    # INTEST -> EXTEST with WRSTN low in the intermediate clock: two
+    # intermediate clocks, then NORMAL; the update stages take their safe
+    # values.
+    transits += watch_next(bench, model.MODE_INTEST,
+                           [model.MODE_EXTEST, model.MODE_NORMAL],
+                           "INTEST -> EXTEST, WRSTN in the intermediate clock")
+    changes += 1
+    ext_push_wir(bench, model.OP_EXTEST, note="EXTEST")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
+    ext_push(bench, WSC_WRSTN_LOW, note="WRSTN low in the intermediate clock")
+    sc.add(C_EXTRUN, note="run the external sequence")
+    bench.wrappers_reset()
+    for tile in range(n_tiles):
+        sc.add(C_WBRSET, tile, model.OUT_SAFE_WORD & ((1 << params.n_out) - 1),
+               bench.in_loads[tile], note=f"tile {tile} update stages safe")
+    for tile in chain.tiles:
+        tile.upd = [(model.OUT_SAFE_WORD >> k) & 1 for k in range(params.n_out)]
+    # NORMAL -> ISOLATE, then ISOLATE -> EXTEST with data-register shifts
+    # from the intermediate clock on: the first moves nothing, the rest shift
+    # the boundary registers, whose tail leaves on WSO.
+    transits += watch_next(bench, model.MODE_NORMAL, [model.MODE_ISOLATE],
+                           "NORMAL -> ISOLATE")
+    transits += watch_next(bench, model.MODE_ISOLATE, [model.MODE_EXTEST],
+                           "ISOLATE -> EXTEST")
+    changes += 2
+    ext_push_wir(bench, model.OP_ISOLATE, note="ISOLATE")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
+    ext_push_wir(bench, model.OP_EXTEST, note="EXTEST")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
+    shifts = [bench.rng.getrandbits(1) for _ in range(32)]
+    received = [None] + chain.shift(shifts[1:])
+    for index, (bit, expect) in enumerate(zip(shifts, received)):
+        ext_push(bench, WSC_IDLE | WSC_SHIFT, bit, expect,
+                 note="ShiftWR in the intermediate clock" if index == 0 else "")
+    sc.add(C_EXTRUN, note="run the external sequence")
+    # EXTEST -> NORMAL, then the engine takes the WSC back.
+    transits += watch_next(bench, model.MODE_EXTEST, [model.MODE_NORMAL],
+                           "EXTEST -> NORMAL")
+    changes += 1
+    ext_push_wir(bench, model.OP_NORMAL, note="NORMAL")
+    ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
+    sc.add(C_EXTRUN, note="run the external sequence")
+    sc.add(C_WATCH, 0, 0, changes, transits,
+           note=f"{changes} changes, {transits} intermediate clocks")
+    sc.wr("WSC_SEL", 0, note="the WSC back to the engine")
+    bench.opcodes = [model.OP_NORMAL] * n_tiles
+    bench.modes = [model.MODE_NORMAL] * n_tiles
+    bench.readback()
+    bench.mode_check(20)
+
+
+def test_outward(bench):
+    params = bench.params
+    sc = bench.sc
+    pat_count = bench.case.get("pat_count", 6)
+    n_faults = bench.case.get("wire_faults", 12)
+    all_tiles = bench.all_tiles
+    outward_setup(bench)
     # Fault-free: every tile passes, run time exact.
     bench.outward_run(pat_count, all_tiles, label="outward run, fault-free",
                       figure=True)
@@ -966,8 +1662,7 @@ def test_wsc_ext(bench):
     ext_readback(bench)
     # External WRSTN low: every wrapper NORMAL.
     sc.add(C_EXTACT, WSC_WRSTN_LOW, 0, 1, note="external WRSTN low, 1 clock")
-    bench.opcodes = [model.OP_NORMAL] * n_tiles
-    bench.modes = [model.MODE_NORMAL] * n_tiles
+    bench.wrappers_reset()
     bench.mode_check(20)
     ext_readback(bench)
     # INTEST through the external port, then a run with the external source
@@ -1009,8 +1704,7 @@ def test_wsc_ext(bench):
     sc.add(C_WAITIDLE, 2000)
     sc.rd("WSC_SEL", 1, note="registers keep their values")
     sc.rd("ERROR", 0, model.ERR_ALL)
-    bench.opcodes = [model.OP_NORMAL] * n_tiles
-    bench.modes = [model.MODE_NORMAL] * n_tiles
+    bench.wrappers_reset()
     ext_readback(bench)
     bench.mode_check(20)
     # Back to EXTERNAL = 0: the engine's serial commands work again and the
@@ -1064,7 +1758,12 @@ def test_wsc_ext(bench):
 
 TESTS = {"wir": test_wir, "inward": test_inward, "campaign": test_campaign,
          "runtime": test_runtime, "corner": test_corner,
-         "outward": test_outward, "wsc_ext": test_wsc_ext}
+         "outward": test_outward, "wsc_ext": test_wsc_ext,
+         "outward_multi": test_outward_multi,
+         "extest_serial": test_extest_serial, "n64": test_n64,
+         "saturation": test_saturation, "fail_walk": test_fail_walk,
+         "stop": test_stop, "modes": test_modes,
+         "modes_ext": test_modes_ext}
 
 
 def read_case(path):

@@ -1,9 +1,11 @@
 """herd-tam reference model, written from the specification.
 
 Tile next-state and output function of the testbench's behavioural tile,
-wrapper boundary register placement and segment stitching, the inward beat
-protocol, pattern generation, masking, per-tile diagnosis contexts and the
-run-time formula.  Standard library only.
+wrapper boundary register placement and segment stitching, the inward and
+outward beat protocols, the serial boundary-register chain, pattern
+generation, masking, per-tile diagnosis contexts (fail walk included), stop
+on fail, the run-time formula and the wrapper's two-edge mode change.
+Standard library only.
 """
 
 import random
@@ -19,7 +21,8 @@ REG = {
     "ACTIVE_MAP1": 0x5C, "RUN_CYCLES": 0x60, "STALL_CYCLES": 0x64,
     "FAIL_ADDR": 0x68, "DIAG_INDEX": 0x70, "DIAG_CTX0": 0x74,
     "DIAG_CTX1": 0x78, "SER_CMD": 0x80, "SER_DIN": 0x84, "SER_DOUT": 0x88,
-    "WSC_SEL": 0x8C,
+    "WSC_SEL": 0x8C, "FAIL_SKIP": 0x3C, "DIAG_CTX2": 0x7C, "STOP_MAP0": 0x90,
+    "STOP_MAP1": 0x94,
 }
 
 ID_VALUE = 0x48540100
@@ -27,7 +30,7 @@ ID_VALUE = 0x48540100
 CTRL_START, CTRL_ABORT, CTRL_SOFT_RESET = 1, 2, 4
 
 ST_RUN_BUSY, ST_SER_BUSY, ST_RUN_END, ST_ABORTED = 1, 2, 4, 8
-ST_CAUSE_SHIFT, ST_ANY_FAIL, ST_WSC_EXT = 4, 0x40, 0x80
+ST_CAUSE_SHIFT, ST_ANY_FAIL, ST_WSC_EXT, ST_STOPPED = 4, 0x40, 0x80, 0x100
 CAUSE_NONE, CAUSE_FETCH, CAUSE_TIMEOUT, CAUSE_SOFTWARE = 0, 1, 2, 3
 
 ERR_FETCH, ERR_TIMEOUT, ERR_START_BUSY = 1, 2, 4
@@ -145,6 +148,7 @@ class Tile:
         self.win = [0] * params.n_in
         self.wout = [0] * params.n_out
         self.faults = list(faults)
+        self.stuck = {(kind, index): value for kind, index, value in faults}
         seg_in, seg_out = wbr_cells_per_segment(params)
         # Segment s head to tail: input cells, core chain s, output cells.
         self.segs = []
@@ -155,39 +159,46 @@ class Tile:
             cells += [("o", k) for k in seg_out[seg]]
             self.segs.append(cells)
         self.seg_len = [len(cells) for cells in self.segs]
+        # Stuck core cells by segment position, the last fault named winning.
+        self.seg_stuck = [
+            [(position, self.stuck[(F_CELL, index)])
+             for position, (kind, index) in enumerate(cells)
+             if kind == "c" and (F_CELL, index) in self.stuck]
+            for cells in self.segs]
+        self._pack()
 
     def _stuck(self, kind, index, value):
-        for f_kind, f_index, f_value in self.faults:
-            if f_kind == kind and f_index == index:
-                value = f_value
-        return value
+        # The last fault named on a bit wins.
+        return self.stuck.get((kind, index), value)
 
-    def _read(self, cell):
-        kind, index = cell
-        if kind == "i":
-            return self.win[index]
-        if kind == "o":
-            return self.wout[index]
-        return self._stuck(F_CELL, index, self.x[index])
+    def _stores(self):
+        return {"i": self.win, "o": self.wout, "c": self.x}
 
-    def _write(self, cell, value):
-        kind, index = cell
-        if kind == "i":
-            self.win[index] = value
-        elif kind == "o":
-            self.wout[index] = value
-        else:
-            self.x[index] = value
+    def _pack(self):
+        """Stored cell values into the per-segment shift state."""
+        stores = self._stores()
+        self.state = [[stores[kind][index] for kind, index in cells]
+                      for cells in self.segs]
+
+    def _unpack(self):
+        stores = self._stores()
+        for cells, values in zip(self.segs, self.state):
+            for (kind, index), value in zip(cells, values):
+                stores[kind][index] = value
 
     def shift(self, stimulus):
-        """One shift beat: returns the tails sampled before the shift."""
+        """One shift beat: returns the tails sampled before the shift.  Each
+        cell takes its predecessor's flop output, which is the stored value
+        unless the predecessor is a stuck core cell."""
         response = 0
-        for seg, cells in enumerate(self.segs):
-            values = [self._read(cell) for cell in cells]
+        for seg, values in enumerate(self.state):
+            over = self.seg_stuck[seg]
+            if over:
+                values = list(values)
+                for position, value in over:
+                    values[position] = value
             response |= values[-1] << seg
-            new = [(stimulus >> seg) & 1] + values[:-1]
-            for cell, value in zip(cells, new):
-                self._write(cell, value)
+            self.state[seg] = [(stimulus >> seg) & 1] + values[:-1]
         return response
 
     def outputs(self, xs):
@@ -202,6 +213,7 @@ class Tile:
     def capture(self):
         """INTEST capture clock: core state takes d, output cells take y,
         input cells hold."""
+        self._unpack()
         m_cells = self.m_cells
         n_in = self.params.n_in
         u = [self._stuck(F_IN, i, self.win[i]) for i in range(n_in)]
@@ -215,6 +227,7 @@ class Tile:
         y = self.outputs(xs)
         self.x = d
         self.wout = y
+        self._pack()
 
 
 class PatternSet:
@@ -283,6 +296,16 @@ class PatternSet:
             self.mask.append(mask_row)
             self.records.append(rec_row)
 
+    def restrict(self, keep):
+        """Compare nothing in the records where keep(pattern, beat) is
+        false (their mask lanes cleared; junk above TAM_W stays)."""
+        lanes = self.params.lanes
+        for pat in range(self.pat_count):
+            for beat in range(self.shift_beats):
+                if not keep(pat, beat):
+                    self.mask[pat][beat] = 0
+                    self.records[pat][beat] &= ~(lanes << 16)
+
     def compared(self, pat, beat):
         """Lanes compared in shift beat `beat` of pattern `pat` that expect 1."""
         return (self.expected[pat][beat] & self.mask[pat][beat]
@@ -291,41 +314,54 @@ class PatternSet:
     def words(self):
         return [word for row in self.records for word in row]
 
-    def context(self, faults):
-        """Expected per-tile context of a tile with the given faults."""
+    def compares(self, faults):
+        """Every shift-beat compare [(pattern, beat, fail bits)] of a tile
+        with the given faults, in issue order."""
         tile = Tile(self.params, self.chains, faults)
-        ctx = Context()
+        rows = []
         for pat in range(self.pat_count):
             for beat in range(self.shift_beats):
                 resp = tile.shift(self.stim[pat][beat])
                 fail = ((resp ^ self.expected[pat][beat])
                         & self.mask[pat][beat] & self.params.lanes)
-                ctx.merge(pat, beat, fail)
+                rows.append((pat, beat, fail))
             tile.capture()
-        return ctx
+        return rows
+
+    def context(self, faults, skip=0):
+        """Expected per-tile context of a tile with the given faults."""
+        return context_of(self.compares(faults), skip)
 
 
 class Context:
-    """Per-tile diagnosis context (spec: The checker)."""
+    """Per-tile diagnosis context (spec: The checker).  The first-fail fields
+    record the (skip + 1)-th failing compare (FAIL_SKIP = skip), and
+    first_valid says whether there was one (spec: Fail walk)."""
 
-    def __init__(self):
+    def __init__(self, skip=0):
+        self.skip = skip
+        self.first_valid = 0
         self.fail = 0
         self.first_pattern = 0
         self.first_beat = 0
         self.first_mask = 0
         self.fail_union = 0
         self.fail_count = 0
+        # Failing compares without saturation (for the test's log).
+        self.fail_total = 0
 
     def merge(self, pat, beat, fail):
         if fail == 0:
             return
-        self.fail_count = min(self.fail_count + 1, FAIL_COUNT_MAX)
-        self.fail_union |= fail
-        if not self.fail:
-            self.fail = 1
+        self.fail_total += 1
+        if not self.first_valid and self.fail_count == self.skip:
+            self.first_valid = 1
             self.first_pattern = pat
             self.first_beat = beat
             self.first_mask = fail
+        self.fail = 1
+        self.fail_count = min(self.fail_count + 1, FAIL_COUNT_MAX)
+        self.fail_union |= fail
 
     def ctx0(self):
         return ((self.first_pattern & 0xFFFF) | ((self.first_beat & 0xFFF) << 16)
@@ -334,6 +370,64 @@ class Context:
     def ctx1(self):
         return (self.first_mask | (self.fail_union << 8)
                 | (self.fail_count << 16))
+
+    def ctx2(self):
+        return self.first_valid
+
+
+def context_of(compares, skip=0, issued=None, slot=None):
+    """Context from a tile's compares [(pattern, beat, fail bits)] in issue
+    order; with `issued`, only the compares whose slot index slot(pattern,
+    beat) is below it (a run stopped on a fail)."""
+    ctx = Context(skip)
+    for pat, beat, fail in compares:
+        if issued is not None and slot(pat, beat) >= issued:
+            break
+        ctx.merge(pat, beat, fail)
+    return ctx
+
+
+def stop_point(params, pat_count, beats, compares, mask):
+    """Stop on fail (spec: Timing, Stop on fail).  `beats` is Lp (L + 1
+    inward, L + 2 outward), `compares` {tile: [(pattern, beat, fail)]}.
+    Returns (k, issued): the slot index k of the run's first failing compare
+    of an active tile and the number of slots issued, k + 2 + TAM_LATENCY,
+    when the run stops; (None, every slot) when it has no failing compare or
+    the first one comes too late for a stop."""
+    n_tiles = params.n_tiles
+    total = n_tiles * pat_count * beats
+    first = None
+    for tile, rows in compares.items():
+        if not (mask >> tile) & 1:
+            continue
+        for pat, beat, fail in rows:
+            if fail:
+                k = n_tiles * (beats * pat + beat) + tile
+                first = k if first is None else min(first, k)
+                break
+    if first is None or first + 2 + params.tam_latency > total - 1:
+        return None, total
+    return first, first + 2 + params.tam_latency
+
+
+def strobe_counts(params, beats, shift_beats, issued, tile):
+    """Shift, capture and update strobes of a tile over the first `issued`
+    slots of a run (an outward pattern has its update beat before the
+    capture beat)."""
+    n_tiles = params.n_tiles
+    counts = [0, 0, 0]
+    if tile >= issued:
+        return counts
+    slots = (issued - 1 - tile) // n_tiles + 1
+    for index in range(slots):
+        beat = index % beats
+        if beat < shift_beats:
+            counts[0] += 1
+        elif beat == beats - 1:
+            counts[1] += 1
+        else:
+            counts[2] += 1
+    return counts
 
 
 def random_fault(params, m_cells, rng):
@@ -383,6 +477,7 @@ WIRE_FAULT_NAMES = {W_SA0: "stuck-at-0", W_SA1: "stuck-at-1", W_SWAP: "swapped"}
 
 # Safe value of the tile outputs in the testbench (low OUT_W bits).
 OUT_SAFE_WORD = 0x3C3CC3C3
+IN_SAFE_WORD = 0x5A5AA5A5
 
 
 def wbr_length(params):
@@ -468,28 +563,39 @@ def cascade_wires(params, out_bits, pair_faults):
     return wires
 
 
-def outward_ring(params, stim, shift_beats, pi_values, wire_faults):
+def outward_ring(params, stim, shift_beats, pi_values, wire_faults,
+                 active=None, upd0=None):
     """Every tile of the ring through an outward run.
 
-    Per pattern: L shift beats (every tile samples its tails, then shifts the
-    broadcast stimulus in), one update beat, one capture beat; tile t's
-    inputs at the capture are the cascade wires from tile t-1 (tile N-1 for
-    tile 0) after every tile's update, and the primary inputs the testbench
-    drives on bits CASC_W..n_in-1.  Returns the responses [tile][pattern]
-    [beat] and the update-stage values [pattern] of tile 0."""
+    Per pattern: L shift beats (every active tile samples its tails, then
+    shifts the broadcast stimulus in), one update beat, one capture beat;
+    tile t's inputs at the capture are the cascade wires from tile t-1 (tile
+    N-1 for tile 0) after every tile's update, and the primary inputs the
+    testbench drives on bits CASC_W..n_in-1.  A tile outside the `active`
+    mask gets no strobe: it never shifts, updates or captures, and keeps
+    driving the update-stage values `upd0` gives it (the ports' safe values
+    when None).  Returns the responses [tile][pattern][beat], the
+    update-stage values [pattern] of the first active tile, and every tile's
+    update stages at the end."""
     n_tiles = params.n_tiles
+    if active is None:
+        active = (1 << n_tiles) - 1
+    live = [tile for tile in range(n_tiles) if (active >> tile) & 1]
     tiles = [WbrTile(params) for _ in range(n_tiles)]
+    if upd0 is not None:
+        for tile in range(n_tiles):
+            tiles[tile].upd = list(upd0[tile])
     resp = [[] for _ in range(n_tiles)]
     drives = []
     for row in stim:
         rows = [[] for _ in range(n_tiles)]
         for beat in range(shift_beats):
-            for tile in range(n_tiles):
+            for tile in live:
                 rows[tile].append(tiles[tile].shift(row[beat]))
-        for tile in tiles:
-            tile.update()
-        drives.append(list(tiles[0].upd))
-        for tile in range(n_tiles):
+        for tile in live:
+            tiles[tile].update()
+        drives.append(list(tiles[live[0]].upd))
+        for tile in live:
             prev = (tile - 1) % n_tiles
             wires = cascade_wires(params, tiles[prev].upd,
                                   wire_faults.get(prev, {}))
@@ -498,7 +604,13 @@ def outward_ring(params, stim, shift_beats, pi_values, wire_faults):
             tiles[tile].capture(wires + pis)
         for tile in range(n_tiles):
             resp[tile].append(rows[tile])
-    return resp, drives
+    return resp, drives, [list(tile.upd) for tile in tiles]
+
+
+def safe_update_stages(params):
+    """Update stages of every tile out of reset (rst_n or WRSTN)."""
+    return [[(OUT_SAFE_WORD >> k) & 1 for k in range(params.n_out)]
+            for _ in range(params.n_tiles)]
 
 
 class OutwardPatternSet:
@@ -518,8 +630,8 @@ class OutwardPatternSet:
             raise ValueError("segment longer than SHIFT_BEATS")
         self.stim = [[rng.getrandbits(8) & lanes for _ in range(shift_beats)]
                      for _ in range(pat_count)]
-        resp, self.drives = outward_ring(params, self.stim, shift_beats,
-                                         [pi_value] * params.n_tiles, {})
+        resp, self.drives, _ = outward_ring(params, self.stim, shift_beats,
+                                            [pi_value] * params.n_tiles, {})
         for tile in range(1, params.n_tiles):
             if resp[tile] != resp[0]:
                 raise ValueError("fault-free tiles disagree")
@@ -563,12 +675,15 @@ class OutwardPatternSet:
                 return False
         return True
 
-    def contexts(self, wire_faults, mask):
+    def contexts(self, wire_faults, mask, upd0=None):
         """Expected context of every active tile with the given wire faults
-        ({pair: {wire: kind}}), all tiles at the same primary inputs."""
+        ({pair: {wire: kind}}), all tiles at the same primary inputs, the
+        tiles outside `mask` holding the update stages `upd0`.  Returns the
+        contexts and every tile's update stages after the run."""
         params = self.params
-        resp, _ = outward_ring(params, self.stim, self.shift_beats,
-                               [self.pi_value] * params.n_tiles, wire_faults)
+        resp, _, upd = outward_ring(params, self.stim, self.shift_beats,
+                                    [self.pi_value] * params.n_tiles,
+                                    wire_faults, active=mask, upd0=upd0)
         contexts = {}
         for tile in range(params.n_tiles):
             if not (mask >> tile) & 1:
@@ -580,7 +695,7 @@ class OutwardPatternSet:
                             & self.mask[pat][beat] & params.lanes)
                     ctx.merge(pat, beat, fail)
             contexts[tile] = ctx
-        return contexts
+        return contexts, upd
 
     def wire_at(self, seg, beat):
         """Cascade wire whose capture leaves on lane `seg` in shift beat
@@ -589,3 +704,183 @@ class OutwardPatternSet:
         if cell is None or cell[0] != "i" or cell[1] >= self.params.casc_w:
             return None
         return cell[1]
+
+
+# ---------------------------------------------------------------------------
+# Serial EXTEST: the wrappers' boundary registers on the daisy chain
+# ---------------------------------------------------------------------------
+
+class SerialWbrChain:
+    """Every wrapper in EXTEST with its WBR as the serial data register.
+
+    A wrapper's serial WBR is its segments concatenated, segment 0 head
+    (WSI side) to segment TAM_W-1 tail (WSO side), without the core chains;
+    wrapper 0 is nearest the engine's WSI, wrapper N-1's WSO returns to the
+    engine (spec: WBR cell placement, The TAM).  Chain position 0 is wrapper
+    0's first cell; a chain-long scan's shift j puts its bit at position
+    T-1-j and receives the captured content of position T-1-j.  Shift-stage
+    values not yet known (X out of reset) are None."""
+
+    def __init__(self, params, upd=None):
+        self.params = params
+        self.tiles = [WbrTile(params) for _ in range(params.n_tiles)]
+        for tile in self.tiles:
+            tile.win = [None] * params.n_in
+            tile.wout = [None] * params.n_out
+        if upd is not None:
+            for tile, values in zip(self.tiles, upd):
+                tile.upd = list(values)
+        self.cells = []
+        for index, tile in enumerate(self.tiles):
+            for seg in tile.segs:
+                for cell in seg:
+                    self.cells.append((index, cell))
+        self.length = len(self.cells)
+
+    def _get(self, position):
+        index, (kind, cell) = self.cells[position]
+        tile = self.tiles[index]
+        return tile.win[cell] if kind == "i" else tile.wout[cell]
+
+    def _set(self, position, value):
+        index, (kind, cell) = self.cells[position]
+        tile = self.tiles[index]
+        if kind == "i":
+            tile.win[cell] = value
+        else:
+            tile.wout[cell] = value
+
+    def capture(self, pi_values, wire_faults):
+        """CaptureWR: input cells take the tile inputs (cascade wires from
+        the previous tile's update stages through the wire faults, then the
+        primary inputs); output cells hold."""
+        params = self.params
+        n_tiles = params.n_tiles
+        for index, tile in enumerate(self.tiles):
+            prev = (index - 1) % n_tiles
+            wires = cascade_wires(params, self.tiles[prev].upd,
+                                  wire_faults.get(prev, {}))
+            pis = [(pi_values[index] >> i) & 1
+                   for i in range(params.n_in - params.casc_w)]
+            tile.capture(wires + pis)
+
+    def shift(self, bits):
+        """ShiftWR clocks, one a bit of `bits`: returns the bits received on
+        WSO, sampled before each shift (None where unknown)."""
+        received = []
+        last = self.length - 1
+        for bit in bits:
+            received.append(self._get(last))
+            for position in range(last, 0, -1):
+                self._set(position, self._get(position - 1))
+            self._set(0, bit)
+        return received
+
+    def update(self):
+        """UpdateWR: every output update stage takes its shift stage."""
+        for tile in self.tiles:
+            if any(value is None for value in tile.wout):
+                raise ValueError("update of an unknown shift stage")
+            tile.update()
+
+    def load_bits(self, loads, in_loads=None):
+        """The bits of a chain-long scan, in shift order, that leave output
+        cell k of tile t at loads[t] bit k and input cell j at in_loads[t]
+        bit j (0 without in_loads)."""
+        bits = [0] * self.length
+        for position, (index, (kind, cell)) in enumerate(self.cells):
+            if kind == "o":
+                bits[self.length - 1 - position] = (loads[index] >> cell) & 1
+            elif in_loads is not None:
+                bits[self.length - 1 - position] = (in_loads[index] >> cell) & 1
+        return bits
+
+    def cascade_cell_at(self, shift):
+        """(tile, wire) whose captured content a chain-long scan receives at
+        `shift` when it is a cascade input cell, else None."""
+        index, (kind, cell) = self.cells[self.length - 1 - shift]
+        if kind == "i" and cell < self.params.casc_w:
+            return index, cell
+        return None
+
+
+# ---------------------------------------------------------------------------
+# Glitch-free mode change (spec: WIR and the glitch-free mode change)
+# ---------------------------------------------------------------------------
+
+# Functional select pairs of each instruction: tile-output mux (out_safe,
+# out_update) and core-input mux (in_safe, in_cell).  Undefined opcodes act
+# as BYPASS, whose functional selects are NORMAL's.
+MODE_PAIRS = {
+    MODE_NORMAL: ((0, 0), (0, 0)),
+    MODE_BYPASS: ((0, 0), (0, 0)),
+    MODE_INTEST: ((1, 0), (0, 1)),
+    MODE_EXTEST: ((0, 1), (1, 0)),
+    MODE_ISOLATE: ((1, 0), (1, 0)),
+}
+
+SRC_SAFE, SRC_OTHER, SRC_PLAIN = "safe", "other", "plain"
+
+
+def select_step(pair, target):
+    """One edge of a select pair (safe select, other select) toward the
+    target pair: at most one select changes, the safe select is set first
+    and cleared last."""
+    if sum(a != b for a, b in zip(pair, target)) <= 1:
+        return target
+    if not pair[0]:
+        return (1, pair[1])
+    return (1, target[1])
+
+
+def pair_source(pair):
+    """What a mux passes: its safe value, its other source (update stage,
+    input cell) or its plain source (core output, tile input)."""
+    if pair[0]:
+        return SRC_SAFE
+    return SRC_OTHER if pair[1] else SRC_PLAIN
+
+
+def mode_change(old_mode, new_mode):
+    """The select pairs in each clock after the UpdateWR edge E1 until the
+    change is complete: [(out pair, in pair), ...], the last one the new
+    instruction's."""
+    pairs = MODE_PAIRS[old_mode]
+    target = MODE_PAIRS[new_mode]
+    clocks = []
+    while True:
+        pairs = tuple(select_step(pair, goal) for pair, goal in zip(pairs, target))
+        clocks.append(pairs)
+        if pairs == target:
+            return clocks
+
+
+def euler_circuit(nodes, start):
+    """A closed walk over every ordered pair (a, b) of `nodes`, a = b
+    included, starting and ending at `start` (Hierholzer)."""
+    unused = {node: [other for other in nodes] for node in nodes}
+    stack, walk = [start], []
+    while stack:
+        node = stack[-1]
+        if unused[node]:
+            stack.append(unused[node].pop(0))
+        else:
+            walk.append(stack.pop())
+    return walk[::-1]
+
+
+def select_walk(old_mode, targets):
+    """The select pairs after each edge from E1 on, the target at edge i
+    being targets[i] (the last one from there on; WRSTN in an intermediate
+    clock makes NORMAL the target at the next edge), until the pairs are the
+    last target's."""
+    pairs = MODE_PAIRS[old_mode]
+    clocks = []
+    edge = 0
+    while True:
+        target = MODE_PAIRS[targets[min(edge, len(targets) - 1)]]
+        pairs = tuple(select_step(pair, goal) for pair, goal in zip(pairs, target))
+        clocks.append(pairs)
+        edge += 1
+        if edge >= len(targets) and pairs == MODE_PAIRS[targets[-1]]:
+            return clocks

@@ -12,14 +12,17 @@ module herd_tam_top_tb
     parameter int TAM_LATENCY = 0,
     parameter int IN_W        = 8,
     parameter int OUT_W       = 8,
-    parameter int CASC_W      = 4
+    parameter int CASC_W      = 4,
+    // Pattern memory words; the model pads mem.hex to this size.
+    parameter int MEM_WORDS   = 8192
 );
 
   localparam int MaxCells = 512;
-  localparam int MemWords = 8192;  // the model pads mem.hex to this size
   localparam int ScriptCmds = 4096;  // the model pads script.hex to this size
   localparam int PiW = IN_W - 1 - CASC_W;
   localparam int MaxErrors = 30;
+  // DIAG_CTX2 offset (specification, Registers).
+  localparam logic [7:0] DiagCtx2Adr = 8'h7C;
   // The top functional bit is the excluded pass-through port.
   localparam logic [IN_W-1:0] InExclude = IN_W'(1) << (IN_W - 1);
   localparam logic [OUT_W-1:0] OutExclude = OUT_W'(1) << (OUT_W - 1);
@@ -28,49 +31,63 @@ module herd_tam_top_tb
 
   // Script commands, numbered as in the model's generator.
   typedef enum int {
-    C_END       = 0,
-    C_CONFIG    = 1,
-    C_TAMSPLIT  = 2,
-    C_CHAIN     = 3,
-    C_WR        = 4,
-    C_RD        = 5,
-    C_RDERR     = 6,
-    C_WAIT      = 7,
-    C_MEMCFG    = 8,
-    C_MEMERR    = 9,
-    C_MEMHANG   = 10,
-    C_FAULTCLR  = 11,
-    C_FAULT     = 12,
-    C_ARM       = 13,
-    C_WAITIRQ   = 14,
-    C_RUNTIME   = 15,
-    C_WAITIDLE  = 16,
-    C_WAITEVENT = 17,
-    C_PINRESET  = 18,
-    C_MODESET   = 19,
-    C_MODECHK   = 20,
-    C_FETCHMARK = 21,
-    C_NOFETCH   = 22,
-    C_FAILMAP   = 23,
-    C_DIAGCHK   = 24,
-    C_FIGURE    = 25,
-    C_STROBECHK = 26,
-    C_CASC      = 27,
-    C_PRINT     = 28,
-    C_SERMARK   = 29,
-    C_NOSER     = 30,
-    C_WRSTNMARK = 31,
-    C_WRSTNCHK  = 32,
-    C_AFTEREND  = 33,
-    C_PISET     = 34,
-    C_STROBEOUT = 35,
-    C_WIREMAP   = 36,
-    C_CASCLOC   = 37,
-    C_CASCFIG   = 38,
-    C_OUTCHK    = 39,
-    C_EXTACT    = 40,
-    C_EXTSCAN   = 41,
-    C_EXTWSOCHK = 42
+    C_END        = 0,
+    C_CONFIG     = 1,
+    C_TAMSPLIT   = 2,
+    C_CHAIN      = 3,
+    C_WR         = 4,
+    C_RD         = 5,
+    C_RDERR      = 6,
+    C_WAIT       = 7,
+    C_MEMCFG     = 8,
+    C_MEMERR     = 9,
+    C_MEMHANG    = 10,
+    C_FAULTCLR   = 11,
+    C_FAULT      = 12,
+    C_ARM        = 13,
+    C_WAITIRQ    = 14,
+    C_RUNTIME    = 15,
+    C_WAITIDLE   = 16,
+    C_WAITEVENT  = 17,
+    C_PINRESET   = 18,
+    C_MODESET    = 19,
+    C_MODECHK    = 20,
+    C_FETCHMARK  = 21,
+    C_NOFETCH    = 22,
+    C_FAILMAP    = 23,
+    C_DIAGCHK    = 24,
+    C_FIGURE     = 25,
+    C_STROBECHK  = 26,
+    C_CASC       = 27,
+    C_PRINT      = 28,
+    C_SERMARK    = 29,
+    C_NOSER      = 30,
+    C_WRSTNMARK  = 31,
+    C_WRSTNCHK   = 32,
+    C_AFTEREND   = 33,
+    C_PISET      = 34,
+    C_STROBEOUT  = 35,
+    C_WIREMAP    = 36,
+    C_CASCLOC    = 37,
+    C_CASCFIG    = 38,
+    C_OUTCHK     = 39,
+    C_EXTACT     = 40,
+    C_EXTSCAN    = 41,
+    C_EXTWSOCHK  = 42,
+    C_MEMSIZE    = 43,
+    C_SERMAP     = 44,
+    C_SERDIFF    = 45,
+    C_SERLOCCLR  = 46,
+    C_SERLOC     = 47,
+    C_CASCEXP    = 48,
+    C_CASCLOCM   = 49,
+    C_STROBETILE = 50,
+    C_WATCH      = 51,
+    C_WATCHNEXT  = 52,
+    C_WBRSET     = 53,
+    C_EXTPUSH    = 54,
+    C_EXTRUN     = 55,
+    C_WALKFIG    = 56
   } cmd_e;
 
   typedef enum int {
@@ -78,7 +95,10 @@ module herd_tam_top_tb
     MODE_BYPASS  = 1,
     MODE_INTEST  = 2,
     MODE_EXTEST  = 3,
-    MODE_ISOLATE = 4
+    MODE_ISOLATE = 4,
+    // The intermediate clock of a two-edge change: every functional mux at
+    // its safe value, core clock and scan enable 0, WPO 0.
+    MODE_TRANSIT = 5
   } tile_mode_e;
 
   typedef enum int {
@@ -238,7 +258,7 @@ module herd_tam_top_tb
   );
 
   wb_pattern_mem #(
-      .WORDS(MemWords)
+      .WORDS(MEM_WORDS)
   ) u_mem (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -381,6 +401,13 @@ module herd_tam_top_tb
   longint irq_rise_edge = 0;
   logic irq_prev = 1'b0;
   int fetch_count = 0;
+  // STALL held off until record 0 of each run is accepted (C_MEMCFG arg3):
+  // the configured share is given to the slave from record 1 on.
+  bit stall_after_first = 1'b0;
+  int stall_pct_cfg = 0;
+  bit first_req_pending = 1'b0;
+  // Clocks since START with a request held by the slave's STALL.
+  int slave_stall_count = 0;
   int serial_action_count = 0;
   int serial_action_mark = 0;
   bit first_ack_pending = 1'b0;
@@ -420,6 +447,8 @@ module herd_tam_top_tb
         start_edge = edge_count + 1;
         start_count++;
         first_ack_pending = 1'b1;
+        first_req_pending = 1'b1;
+        slave_stall_count = 0;
         for (int tile = 0; tile < N_TILES; tile++) begin
           strobe_shift[tile]   = 0;
           strobe_capture[tile] = 0;
@@ -427,7 +456,16 @@ module herd_tam_top_tb
         end
       end
       if (irq === 1'b1 && irq_prev !== 1'b1) irq_rise_edge = edge_count;
-      if (pat_cyc && pat_stb && !pat_stall) fetch_count++;
+      if (pat_cyc && pat_stb && pat_stall === 1'b1) slave_stall_count++;
+      if (pat_cyc && pat_stb && !pat_stall) begin
+        fetch_count++;
+        // Record 0 is accepted at the next edge, which already draws the
+        // slave's STALL for record 1 from the configured share.
+        if (first_req_pending) begin
+          first_req_pending = 1'b0;
+          if (stall_after_first) u_mem.stall_pct = stall_pct_cfg;
+        end
+      end
       if (pat_cyc && pat_ack && first_ack_pending) begin
         first_ack_pending = 1'b0;
         first_ack_edge = edge_count + 1;
@@ -593,6 +631,133 @@ module herd_tam_top_tb
   endtask
 
   // ---------------------------------------------------------------------------
+  // Mode watch: every tile's outputs, core inputs, core clock and scan enable
+  // (and WPO where it is 0) checked every clock against the instruction in
+  // force, through the WIR updates, with the WBR's update stages and input
+  // cells at values the script gives
+  // ---------------------------------------------------------------------------
+  localparam int WatchQueue = 16;
+  bit watch_on = 1'b0;
+  // Expected WIR updates in order: the instruction after each and the
+  // number of intermediate clocks before it.
+  tile_mode_e watch_q_mode[WatchQueue];
+  int watch_q_transit[WatchQueue];
+  int watch_q_head = 0;
+  int watch_q_count = 0;
+  int watch_transit_left = 0;
+  tile_mode_e watch_next = MODE_NORMAL;
+  tile_mode_e watch_mode[N_TILES];
+  logic [OUT_W-1:0] upd_expected[N_TILES];
+  logic [IN_W-1:0] incell_expected[N_TILES];
+  // External WSC actions queued by the script.
+  localparam int ExtQueue = 1024;
+  wsc_t ext_q_action[ExtQueue];
+  logic ext_q_data[ExtQueue];
+  logic ext_q_check[ExtQueue];
+  logic ext_q_expect[ExtQueue];
+  int ext_q_count = 0;
+  int watch_clocks = 0;
+  int watch_transit_clocks = 0;
+  int watch_changes = 0;
+
+  task automatic check_watch(input int tile, input tile_mode_e mode);
+    logic [IN_W-1:0] in_cells;
+    logic [OUT_W-1:0] out_cells;
+    logic [OUT_W-1:0] outs_want;
+    logic [IN_W-1:0] ins_want;
+    logic clk_en_want;
+    logic scan_en_want;
+    bit outs_plain;
+    bit ins_plain;
+    bit wpo_zero;
+    string where;
+    in_cells = ~InExclude;
+    out_cells = ~OutExclude;
+    outs_plain = 1'b0;
+    ins_plain = 1'b0;
+    outs_want = OutSafe;
+    ins_want = InSafe;
+    clk_en_want = 1'b1;
+    scan_en_want = 1'b0;
+    wpo_zero = 1'b0;
+    case (mode)
+      MODE_NORMAL: begin
+        outs_plain = 1'b1;
+        ins_plain  = 1'b1;
+        wpo_zero   = 1'b1;
+      end
+      MODE_BYPASS: begin
+        outs_plain = 1'b1;
+        ins_plain  = 1'b1;
+      end
+      MODE_INTEST: begin
+        ins_want = incell_expected[tile];
+        clk_en_want = 1'b0;
+        scan_en_want = 1'b1;
+      end
+      MODE_EXTEST: begin
+        outs_want   = upd_expected[tile];
+        clk_en_want = 1'b0;
+      end
+      MODE_ISOLATE: wpo_zero = 1'b1;
+      default: begin
+        clk_en_want = 1'b0;
+        wpo_zero = 1'b1;
+      end
+    endcase
+    where = $sformatf("clock %0d, tile %0d in mode %0d", edge_count, tile, mode);
+    if (outs_plain ? (chip_out[tile] !== core_out[tile]) :
+                     ((chip_out[tile] & out_cells) !== (outs_want & out_cells)))
+      error($sformatf(
+            "%s: tile outputs 0x%02h (core 0x%02h, expected 0x%02h)",
+            where,
+            chip_out[tile],
+            core_out[tile],
+            outs_want & out_cells
+            ));
+    if (ins_plain ? (core_in[tile] !== chip_in[tile]) :
+                    ((core_in[tile] & in_cells) !== (ins_want & in_cells)))
+      error($sformatf(
+            "%s: core inputs 0x%02h (tile inputs 0x%02h, expected 0x%02h)",
+            where,
+            core_in[tile],
+            chip_in[tile],
+            ins_want & in_cells
+            ));
+    if (core_clk_en[tile] !== clk_en_want) error({where, ": core clock enable"});
+    if (core_scan_en[tile] !== scan_en_want) error({where, ": core scan enable"});
+    if (wpo_zero && tile_wpo[tile] !== '0) error({where, ": WPO not 0"});
+  endtask
+
+  // The WIR update reaches every wrapper at the edge after a clock with
+  // UpdateWR and SelectWIR: from there the next clock is the intermediate
+  // one (two-edge changes) or already the new instruction's.
+  always @(negedge clk) begin
+    if (watch_on && rst_n === 1'b1) begin
+      for (int tile = 0; tile < N_TILES; tile++) check_watch(tile, watch_mode[tile]);
+      watch_clocks++;
+      if (watch_transit_left > 0) begin
+        watch_transit_left--;
+        if (watch_transit_left == 0) begin
+          for (int tile = 0; tile < N_TILES; tile++) watch_mode[tile] = watch_next;
+        end
+      end
+      if (watch_q_count > 0 && eng_wsc.update_wr === 1'b1 && eng_wsc.select_wir === 1'b1 &&
+          eng_wsc.wrstn === 1'b1) begin
+        watch_next = watch_q_mode[watch_q_head];
+        watch_transit_left = watch_q_transit[watch_q_head];
+        watch_q_head = (watch_q_head + 1) % WatchQueue;
+        watch_q_count--;
+        watch_changes++;
+        watch_transit_clocks += watch_transit_left;
+        for (int tile = 0; tile < N_TILES; tile++) begin
+          watch_mode[tile] = (watch_transit_left > 0) ? MODE_TRANSIT : watch_next;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Faults
   // ---------------------------------------------------------------------------
   task automatic clear_faults();
@@ -647,12 +812,28 @@ module herd_tam_top_tb
   bit run_false_report;
   int campaign_total = 0;
   int campaign_hits = 0;
+  // Fail walk: recorded fails expected and those read exactly.
+  bit walk_on = 1'b0;
+  int walk_total = 0;
+  int walk_hits = 0;
   // Outward runs: the cascade wire (plus one, 0 = none) each lane and shift
   // beat unloads, index beat * 8 + lane, and the located wire faults.
   localparam int WireMapBeats = 64;
   int wire_map[WireMapBeats*8];
   int casc_total = 0;
   int casc_hits = 0;
+  // Serial EXTEST: the cascade wire (plus one, 0 = none) and receiving tile
+  // whose input cell a chain-long scan receives at each shift, and the wires
+  // whose received bits differed from the fault-free ring, per tile.
+  localparam int SerMapShifts = 4096;
+  int ser_map_wire[SerMapShifts];
+  int ser_map_tile[SerMapShifts];
+  logic [31:0] ser_diff_wires[N_TILES];
+  bit ser_diff_stray = 1'b0;
+  int ser_total = 0;
+  int ser_hits = 0;
+  // Outward runs with several wire faults: the injected wires per pair.
+  logic [31:0] casc_expect[N_TILES];
   bit trace = 1'b0;
 
   task automatic run_script();
@@ -704,7 +885,9 @@ module herd_tam_top_tb
         C_MEMCFG: begin
           u_mem.latency_min = int'(arg[0]);
           u_mem.latency_max = int'(arg[1]);
-          u_mem.stall_pct   = int'(arg[2]);
+          stall_pct_cfg = int'(arg[2]);
+          stall_after_first = arg[3][0];
+          u_mem.stall_pct = stall_after_first ? 0 : stall_pct_cfg;
         end
         C_MEMERR: begin
           u_mem.err_en   = arg[0][0];
@@ -716,7 +899,12 @@ module herd_tam_top_tb
         end
         C_FAULTCLR: clear_faults();
         C_FAULT: add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0]);
-        C_ARM: e0_armed = 1'b1;
+        C_ARM: begin
+          e0_armed = 1'b1;
+          // No STALL before the coming run's record 0 (the slave registers
+          // its STALL, and the START write takes more than one clock).
+          if (stall_after_first) u_mem.stall_pct = 0;
+        end
         C_WAITIRQ: begin
           value = 0;
           while (irq !== 1'b1 && value < int'(arg[0])) begin
@@ -743,15 +931,24 @@ module herd_tam_top_tb
           host_rd(REG_STALL_CYCLES, stalls);
           tag = $sformatf("latency%0d_stall%0d", arg[2], arg[3]);
           if (arg[1][3:0] == 1) tag = {tag, "_beyond_bound"};
+          // Bits 5 and 6 of the mode name runs with stop on fail set: one
+          // with no fail, one that stopped.
+          if (arg[1][5]) tag = {tag, "_stop_on_fail"};
+          if (arg[1][6]) tag = {tag, "_stopped"};
+          if (arg[1][7]) tag = {tag, "_after_record0"};
           // Random STALL: inside the bound when record 0's ACK, counted from
           // the clock its request is first presented (E0 + 2), comes within
           // N_TILES - 2 clocks.
           record0_wait = first_ack_edge - start_edge - 2;
           mode = int'(arg[1][3:0]);
           show = arg[1][4];
-          if (mode == 3) begin
+          if (mode == 3 || mode == 4) begin
             if (show)
               $display("FIGURE: record0_wait_%s = %0d (bound %0d)", tag, record0_wait, N_TILES - 2);
+            // Mode 4: the case promises a wait inside the bound.
+            if (mode == 4 && record0_wait > N_TILES - 2)
+              error($sformatf(
+                    "record 0 waited %0d clocks, beyond the bound %0d", record0_wait, N_TILES - 2));
             mode = (record0_wait <= N_TILES - 2) ? 0 : 2;
           end
           target = (mode == 0) ? "0" : (mode == 1) ? "> 0" : "any";
@@ -759,6 +956,12 @@ module herd_tam_top_tb
             $display("FIGURE: run_time_%s = %0d (target %0d)", tag, run_time,
                      (mode == 0) ? longint'(arg[0]) : longint'(arg[0]) + longint'(stalls));
             $display("FIGURE: stall_cycles_%s = %0d (target %s)", tag, stalls, target);
+          end
+          // STALL after record 0: the slave must have held some request.
+          if (arg[1][7]) begin
+            if (show)
+              $display("FIGURE: slave_stall_clocks_%s = %0d (target > 0)", tag, slave_stall_count);
+            if (slave_stall_count == 0) error("the slave never stalled a request after record 0");
           end
           if (longint'(data) != run_time)
             error($sformatf("RUN_CYCLES %0d differs from the measured %0d", data, run_time));
@@ -826,6 +1029,25 @@ module herd_tam_top_tb
                   arg[1],
                   arg[2]
                   ));
+          // arg3 bit 2: the tile's fail count as a FIGURE.
+          if (arg[3][2])
+            $display(
+                "FIGURE: fail_count_tile%0d = %0d (target %0d)", arg[0], data1[31:16], arg[2][31:16]
+            );
+          // arg3 bit 1: DIAG_CTX2 too, first_valid expected in bit 8. In a
+          // fail walk every expected recorded fail is counted, and hit when
+          // all three words equal the model's.
+          if (arg[3][1]) begin
+            logic [31:0] data2;
+            host_rd(DiagCtx2Adr, data2);
+            if (data2 !== {31'h0, arg[3][8]})
+              error($sformatf(
+                    "tile %0d DIAG_CTX2 0x%08h, model 0x%08h", arg[0], data2, {31'h0, arg[3][8]}));
+            if (walk_on && arg[3][8]) begin
+              walk_total++;
+              if (data === arg[1] && data1 === arg[2] && data2 === 32'h1) walk_hits++;
+            end
+          end
           if (arg[3][0]) begin
             campaign_total++;
             // Reported on the right tile with the model's first failing
@@ -838,9 +1060,17 @@ module herd_tam_top_tb
         C_FIGURE: begin
           real share;
           share = (campaign_total == 0) ? 0.0 : 100.0 * campaign_hits / campaign_total;
-          $display("FIGURE: fault_campaign_located_pct = %0.1f (target %0d)", share, arg[0]);
+          // arg1 bit 0: a count with no target, not the campaign's figure.
+          if (!arg[1][0])
+            $display("FIGURE: fault_campaign_located_pct = %0.1f (target %0d)", share, arg[0]);
+          else
+            $display(
+                "FIGURE: campaign_run_located = %0d of %0d (no target)",
+                campaign_hits,
+                campaign_total
+            );
           $display("INFO: %0d of %0d seeded faults located", campaign_hits, campaign_total);
-          if (campaign_total == 0 || share < real'(arg[0]))
+          if (!arg[1][0] && (campaign_total == 0 || share < real'(arg[0])))
             error($sformatf("fault campaign figure %0.1f below %0d", share, arg[0]));
         end
         C_STROBECHK: begin
@@ -964,16 +1194,279 @@ module herd_tam_top_tb
               data1[7:0], pair, (pair + 1) % N_TILES, wires, located ? "located" : "NOT located");
         end
         C_CASCFIG: begin
-          $display("FIGURE: cascade_faults_located = %0d of %0d (target all)", casc_hits,
-                   casc_total);
-          if (casc_total == 0 || casc_hits != casc_total)
-            error($sformatf("%0d of %0d cascade faults located", casc_hits, casc_total));
+          // arg0: 0 the parallel (outward run) count, 1 the serial one.
+          if (arg[0] == 0) begin
+            $display("FIGURE: cascade_faults_located = %0d of %0d (target all)", casc_hits,
+                     casc_total);
+            if (casc_total == 0 || casc_hits != casc_total)
+              error($sformatf("%0d of %0d cascade faults located", casc_hits, casc_total));
+          end else begin
+            $display("FIGURE: serial_cascade_faults_located = %0d of %0d (target all)", ser_hits,
+                     ser_total);
+            if (ser_total == 0 || ser_hits != ser_total)
+              error($sformatf("%0d of %0d serial cascade faults located", ser_hits, ser_total));
+          end
+        end
+        C_MEMSIZE: begin
+          if (arg[0] != MEM_WORDS) begin
+            $display("TEST FAILED: case memory of %0d words, testbench %0d", arg[0], MEM_WORDS);
+            $fatal(1, "parameter mismatch");
+          end
+        end
+        C_SERMAP: begin
+          if (arg[0] < SerMapShifts && arg[1] < N_TILES) begin
+            ser_map_tile[arg[0]] = int'(arg[1]);
+            ser_map_wire[arg[0]] = int'(arg[2]);
+          end else error("serial map entry out of range");
+        end
+        C_SERLOCCLR: begin
+          for (int tile = 0; tile < N_TILES; tile++) ser_diff_wires[tile] = '0;
+          ser_diff_stray = 1'b0;
+        end
+        // SER_DOUT of the scan part that began at shift arg0 of a chain-long
+        // scan, arg1 bits, against the fault-free ring's bits arg2 on the
+        // known bits arg3: each differing bit is a cascade input cell of a
+        // tile, or a stray.
+        C_SERDIFF: begin
+          logic [31:0] diff;
+          logic [31:0] wires;
+          host_rd(REG_SER_DOUT, data);
+          diff = (data ^ arg[2]) & arg[3];
+          for (int bit_index = 0; bit_index < 32; bit_index++) begin
+            if (diff[bit_index]) begin
+              value = int'(arg[0]) + bit_index;
+              if (bit_index >= int'(arg[1]) || value >= SerMapShifts || ser_map_wire[value] == 0)
+                ser_diff_stray = 1'b1;
+              else begin
+                wires = ser_diff_wires[ser_map_tile[value]];
+                wires[ser_map_wire[value]-1] = 1'b1;
+                ser_diff_wires[ser_map_tile[value]] = wires;
+              end
+            end
+          end
+        end
+        // Located when exactly one tile t received differing cascade bits,
+        // nothing else differed, pair (t - 1) mod N is arg0 and the wires are
+        // some of those in arg1.
+        C_SERLOC: begin
+          int failing;
+          int tile_hit;
+          int pair;
+          bit located;
+          string verdict;
+          string strays;
+          failing  = 0;
+          tile_hit = -1;
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            if (ser_diff_wires[tile] != 0) begin
+              failing++;
+              tile_hit = tile;
+            end
+          end
+          pair = (tile_hit < 0) ? -1 : (tile_hit + N_TILES - 1) % N_TILES;
+          located = failing == 1 && !ser_diff_stray && pair == int'(arg[0]) &&
+              (ser_diff_wires[tile_hit] & ~arg[1]) == 0;
+          ser_total++;
+          verdict = "NOT located";
+          if (located) begin
+            ser_hits++;
+            verdict = "located";
+          end
+          strays = "";
+          if (ser_diff_stray) strays = " and other bits";
+          $display(
+              "INFO: serial: cascade fault on pair %0d->%0d wires 0x%0h: %0d tile(s) received wrong cascade bits%s, tile %0d wires 0x%0h -> pair %0d: %s",
+              arg[0], (arg[0] + 1) % N_TILES, arg[1], failing, strays, tile_hit,
+              (tile_hit < 0) ? 32'h0 : ser_diff_wires[tile_hit], pair, verdict);
+        end
+        // arg0: 1 starts the watch with every tile in mode arg1, 0 ends it
+        // and checks that arg2 updates and arg3 intermediate clocks were seen.
+        C_WATCH: begin
+          if (arg[0][0]) begin
+            for (int tile = 0; tile < N_TILES; tile++) watch_mode[tile] = tile_mode_e'(arg[1]);
+            watch_clocks = 0;
+            watch_transit_clocks = 0;
+            watch_changes = 0;
+            watch_q_count = 0;
+            watch_transit_left = 0;
+            chip_in_toggle = 1'b1;
+            @(negedge clk);
+            watch_on = 1'b1;
+          end else begin
+            @(negedge clk);
+            watch_on = 1'b0;
+            chip_in_toggle = 1'b0;
+            if (watch_q_count != 0 || watch_transit_left != 0)
+              error("mode watch ended with a change pending");
+            if (watch_changes != int'(arg[2]) || watch_transit_clocks != int'(arg[3]))
+              error($sformatf(
+                    "mode watch saw %0d updates and %0d intermediate clocks, expected %0d and %0d",
+                    watch_changes,
+                    watch_transit_clocks,
+                    arg[2],
+                    arg[3]
+                    ));
+            $display("INFO: mode watch: %0d clocks, %0d WIR updates, %0d intermediate clocks",
+                     watch_clocks, watch_changes, watch_transit_clocks);
+            $display("FIGURE: mode_changes_watched = %0d (target %0d)", watch_changes, arg[2]);
+            $display("FIGURE: intermediate_clocks = %0d (target %0d)", watch_transit_clocks,
+                     arg[3]);
+            $display("FIGURE: mode_watch_clocks = %0d (every tile every clock)", watch_clocks);
+          end
+        end
+        // A coming WIR update ends in mode arg0 after arg1 intermediate
+        // clocks (queued in order).
+        C_WATCHNEXT: begin
+          if (watch_q_count == WatchQueue) error("mode watch queue full");
+          else begin
+            value = (watch_q_head + watch_q_count) % WatchQueue;
+            watch_q_mode[value] = tile_mode_e'(arg[0]);
+            watch_q_transit[value] = int'(arg[1]);
+            watch_q_count++;
+          end
+        end
+        // External WSC actions queued (arg0 the action, arg1 WSI, arg2 bit 0:
+        // check WSO in that clock against arg3) and driven back to back.
+        C_EXTPUSH: begin
+          if (ext_q_count == ExtQueue) error("external action queue full");
+          else begin
+            ext_q_action[ext_q_count] = wsc_t'(arg[0][4:0]);
+            ext_q_data[ext_q_count]   = arg[1][0];
+            ext_q_check[ext_q_count]  = arg[2][0];
+            ext_q_expect[ext_q_count] = arg[3][0];
+            ext_q_count++;
+          end
+        end
+        C_EXTRUN: begin
+          int wrong;
+          int first_wrong;
+          wrong = 0;
+          first_wrong = -1;
+          for (int index = 0; index < ext_q_count; index++) begin
+            ext_drive(ext_q_action[index], ext_q_data[index]);
+            @(negedge clk);
+            if (ext_q_check[index] && ext_wso !== ext_q_expect[index]) begin
+              wrong++;
+              if (first_wrong < 0) first_wrong = index;
+            end
+          end
+          ext_idle();
+          if (wrong != 0)
+            error($sformatf(
+                  "external sequence of %0d actions: %0d WSO bits differ from the model, first at action %0d",
+                  ext_q_count,
+                  wrong,
+                  first_wrong
+                  ));
+          ext_q_count = 0;
+        end
+        C_WBRSET: begin
+          if (arg[0] < N_TILES) begin
+            upd_expected[arg[0]] = arg[1][OUT_W-1:0];
+            incell_expected[arg[0]] = arg[2][IN_W-1:0];
+          end else error("WBR values of a tile beyond N_TILES");
+        end
+        // One tile's shift, capture and update strobes since START.
+        C_STROBETILE: begin
+          value = int'(arg[0]);
+          if (value >= N_TILES) error("strobe check of a tile beyond N_TILES");
+          else if (strobe_shift[value] != int'(arg[1]) ||
+                   strobe_capture[value] != int'(arg[2]) ||
+                   strobe_update[value] != int'(arg[3]))
+            error($sformatf(
+                  "tile %0d strobes shift %0d capture %0d update %0d, expected %0d %0d %0d",
+                  value,
+                  strobe_shift[value],
+                  strobe_capture[value],
+                  strobe_update[value],
+                  arg[1],
+                  arg[2],
+                  arg[3]
+                  ));
+        end
+        C_CASCEXP: begin
+          if (arg[0] < N_TILES) casc_expect[arg[0]] = arg[1];
+          else error("cascade fault pair out of range");
+        end
+        // Several wire faults in one outward run: every failing tile t of
+        // the tiles arg0/arg1 (low/high words) names pair (t - 1) mod N and
+        // the wires of its first failing record. Each injected pair counts
+        // as located when its receiving tile names exactly its wires or some
+        // of them, and no considered tile names a pair without a fault.
+        C_CASCLOCM: begin
+          logic [63:0] consider;
+          logic [N_TILES-1:0] hit;
+          bit false_report;
+          string verdict;
+          consider = {arg[1], arg[0]};
+          hit = '0;
+          false_report = 1'b0;
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            int pair;
+            int beat;
+            logic [31:0] wires;
+            bit stray;
+            pair = (tile + N_TILES - 1) % N_TILES;
+            if (consider[tile] && fail_map_dut[tile]) begin
+              host_wr(REG_DIAG_INDEX, 32'(tile));
+              host_rd(REG_DIAG_CTX0, data);
+              host_rd(REG_DIAG_CTX1, data1);
+              beat  = int'(data[27:16]);
+              wires = '0;
+              stray = 1'b0;
+              for (int lane = 0; lane < TAM_W; lane++) begin
+                if (data1[lane]) begin
+                  if (beat >= WireMapBeats || wire_map[8*beat+lane] == 0) stray = 1'b1;
+                  else wires[wire_map[8*beat+lane]-1] = 1'b1;
+                end
+              end
+              if (casc_expect[pair] == 0) false_report = 1'b1;
+              else if (!stray && wires != 0 && (wires & ~casc_expect[pair]) == 0) hit[pair] = 1'b1;
+              $display(
+                  "INFO: tile %0d failed first in pattern %0d beat %0d mask 0x%02h -> pair %0d->%0d wires 0x%0h (injected 0x%0h)",
+                  tile, data[15:0], beat, data1[7:0], pair, tile, wires, casc_expect[pair]);
+            end
+          end
+          for (int pair = 0; pair < N_TILES; pair++) begin
+            if (casc_expect[pair] != 0) begin
+              casc_total++;
+              verdict = "NOT located";
+              if (hit[pair] && !false_report) begin
+                casc_hits++;
+                verdict = "located";
+              end
+              $display("INFO: cascade fault on pair %0d->%0d wires 0x%0h: %s", pair,
+                       (pair + 1) % N_TILES, casc_expect[pair], verdict);
+            end
+          end
+          if (false_report) $display("INFO: a tile named a pair without a fault");
+          for (int pair = 0; pair < N_TILES; pair++) casc_expect[pair] = '0;
         end
         C_EXTACT: begin
           repeat (arg[2]) ext_drive(wsc_t'(arg[0][4:0]), arg[1][0]);
           ext_idle();
         end
         C_EXTSCAN: ext_scan(arg[0], int'(arg[1]), arg[2], arg[3]);
+        // Fail walk: arg0 1 starts counting the recorded fails the contexts
+        // list, 0 ends it, prints the figure and wants arg1 of them, all hit.
+        C_WALKFIG: begin
+          if (arg[0][0]) begin
+            walk_on = 1'b1;
+            walk_total = 0;
+            walk_hits = 0;
+          end else begin
+            walk_on = 1'b0;
+            $display("FIGURE: fail_walk_entries_listed = %0d of %0d (target %0d)", walk_hits,
+                     walk_total, arg[1]);
+            if (walk_total != int'(arg[1]) || walk_hits != walk_total)
+              error($sformatf(
+                    "fail walk listed %0d of %0d fails, the model has %0d",
+                    walk_hits,
+                    walk_total,
+                    arg[1]
+                    ));
+          end
+        end
         C_EXTWSOCHK: ext_wso_check = arg[0][0];
         C_SERMARK: serial_action_mark = serial_action_count;
         C_NOSER: begin
@@ -1060,7 +1553,12 @@ module herd_tam_top_tb
     fail_map_dut = '0;
     run_false_report = 1'b0;
     clear_faults();
-    for (int tile = 0; tile < N_TILES; tile++) mode_expected[tile] = MODE_NORMAL;
+    for (int tile = 0; tile < N_TILES; tile++) begin
+      mode_expected[tile] = MODE_NORMAL;
+      watch_mode[tile] = MODE_NORMAL;
+      upd_expected[tile] = OutSafe;
+      incell_expected[tile] = '0;
+    end
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if ($value$plusargs("watchdog=%d", seed)) watchdog_edges = seed;
     trace = $test$plusargs("trace");
@@ -1070,6 +1568,14 @@ module herd_tam_top_tb
     end
     for (int i = 0; i < 5 * ScriptCmds; i++) script[i] = 'x;
     for (int i = 0; i < WireMapBeats * 8; i++) wire_map[i] = 0;
+    for (int i = 0; i < SerMapShifts; i++) begin
+      ser_map_wire[i] = 0;
+      ser_map_tile[i] = 0;
+    end
+    for (int tile = 0; tile < N_TILES; tile++) begin
+      ser_diff_wires[tile] = '0;
+      casc_expect[tile] = '0;
+    end
     $readmemh({rundir, "/script.hex"}, script);
     u_mem.base = 32'h0;
     u_mem.load({rundir, "/mem.hex"});
