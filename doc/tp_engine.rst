@@ -116,7 +116,21 @@ Tests
        and SER_BUSY; SER_CMD
        refused with OP 3, while busy, while a run is busy, while WSC_SEL is
        external; WSC_SEL change refused while busy, same value allowed; pin
-       reset in operation restores every reset value
+       reset in operation restores every reset value. Fail walk and stop on
+       fail: FAIL_SKIP (0x3C, [15:0]), RUN_MODE.STOP_ON_FAIL ([1]),
+       DIAG_CTX2 (0x7C, first_valid, 0 while busy), STOP_MAP0/1 (0x90,
+       0x94, live) and STATUS.STOPPED ([8]) in the reset, access-type,
+       unmapped-offset, burst and pin-reset checks above; every byte-enable
+       pattern on FAIL_SKIP and RUN_MODE, bits above [15:0] and [1:0] read
+       0, sub-word addresses; ``regs_cfg_o.fail_skip`` and ``stop_on_fail``
+       live and in the start pulse (written during a run: live at once,
+       taken by the next START); DIAG_CTX2 among the reads across a run's
+       end edge; a stopped run's end: STATUS RUN_END and STOPPED with
+       ABORTED and ABORT_CAUSE 0, no error bit, IRQ_STATUS.DONE and
+       ``irq_o`` as for a normal end, STOPPED kept by a refused START and
+       cleared by a legal one, a stopped run after an aborted one and the
+       reverse. The sequencer model holds its aborted and stopped outcome
+       flops from the end edge to the next start pulse
      - N 16 / W 8 / L 256 / TL 0; N 64 / W 3 / L 100 / TL 2; N 4 / W 1 /
        L 15 / TL 3
    * - ``engine_fetch`` (``tb_fetch``)
@@ -172,7 +186,28 @@ Tests
        every context through the diagnosis port after each run (two edges
        after the index change) and with DIAG_INDEX held over a run; START
        clears contexts and maps; saturation of ``fail_count`` at 0xFFFF by
-       68,000 failing visits of one tile at N_TILES = 4
+       68,000 failing visits of one tile at N_TILES = 4. Fail walk: the
+       merge model takes the FAIL_SKIP value latched at START (the bench
+       changes it right after the start pulse) and records a failing compare
+       when nothing is recorded and the old count equals it; random runs
+       with FAIL_SKIP 0, small and random values, the last four with no
+       stall (every tile read again N_TILES clocks after its write, at
+       N_TILES = 4 the shortest revisit the specification allows) and 60 to
+       100 % failing compares; two stored streams (inward with stalls,
+       outward without) replayed with FAIL_SKIP = 0, 1, 2, ... up to one
+       beyond the most fails of any tile, then 0x8000 and 0xFFFF, checked
+       against a list of every tile's failing compares in issue order taken
+       from the stream (not from the merge model): the (FAIL_SKIP + 1)-th
+       fail recorded with first_valid, or nothing recorded with the count
+       and union of all fails; saturation with FAIL_SKIP = 0xFFFF: recorded
+       at the 65,536th fail and never again, a tile with exactly 65,536
+       fails recorded at its last, one with 65,535 reads count 0xFFFF with
+       nothing recorded. Stop on fail: ``chk_seq_fail_o`` against the
+       compare of the current slot in every clock; the stop map set to the
+       active map at the end of a stopped run, no done or abort bit, cleared
+       by START; the aborted and stopped outcome flops rise before the end
+       edge and stay high until the next start, and only the end edge moves
+       the maps
      - N 16 / W 8; N 4 / W 5 (saturation); N 64 / W 1
    * - ``engine_seq`` (``tb_engine_seq``)
      - the whole engine with the pattern memory, the host and a WPO model
@@ -217,9 +252,55 @@ Tests
        and no pattern request in reset, then every register of the map reads
        its reset value (SHIFT_BEATS ceil(CHAIN_LEN / TAM_W), CONFIG the
        parameters, ID, all others 0), ``irq_o`` low, WSC idle, the engine
-       idle for 3 N clocks, and the next run correct
+       idle for 3 N clocks, and the next run correct. Stop on fail, with
+       single failing beats injected on chosen tiles and records: the first
+       failing compare at the run's first slot, at its last shift slot, at
+       the latest slot whose stop edge is the last slot's issue edge (where
+       that slot is a shift slot), in the middle with a second failing tile
+       in the last drained slot and a third in the first slot not issued
+       (FAIL_SKIP 0 and 1), behind a failing inactive tile, outward, with
+       the bit set or cleared during the run (the START value counts), with
+       a slow fetch, at the last tile of the first beat, at the last shift
+       slot before a capture beat (the drained slots are captures), at the
+       first slot of the second pattern, at tile 0 of the last pattern's
+       last shift beat, and six runs (four at 64 tiles) of random failing
+       beats (random FAIL_SKIP, mask, stop bit, inward and outward): the
+       strobes up to the stop edge S = If + 2 + TL and none after, the end
+       edge (``irq_o``) at Es = S + TL + 2 = If + 2 TL + 4 and RUN_CYCLES =
+       N + k + 2 TL + 5, STALL_CYCLES (0 within the latency bound; S - I0
+       minus the issued slots with a slow fetch), STATUS RUN_END, STOPPED
+       and ANY_FAIL with ABORTED and cause 0, no error bit, IRQ_STATUS.DONE,
+       FAIL_ADDR 0, STOP_MAP = ACTIVE_MAP, DONE_MAP = ABORT_MAP = 0, the
+       fail map and every context (DIAG_CTX0/1/2) of the bench's merge
+       model over the issued slots, ``ctl_stall_o`` once, in the clock after
+       the end edge; pattern CYC low in every clock from the one ending at
+       S + 2 until the bench has read the registers after the end, and no
+       request accepted after S + 1 (after an abort that wins, the same from
+       Ax); a failing compare too late to stop (N 4 / TL 3, last shift slot)
+       completes normally with the fail; an abort taken at S - 1 or S wins
+       (aborted, cause 3, abort map), one taken at any edge from S + 1 to
+       the end edge Es is ignored (stopped); a START that reaches the
+       engine at S up to S + TL + 1 is refused (START_BUSY, IRQ_STATUS.ERROR)
+       and the run ends stopped as without it; fetch faults at S - 1 and S
+       at a fixed read latency: ERR sampled at S - 1 aborts at S (cause 1,
+       FETCH_ERR, FAIL_ADDR the record's address, abort map, CYC low in the
+       clock after the ERR, no later request), ERR sampled at S leaves the
+       run stopped with FETCH_ERR and IRQ_STATUS.ERROR set; a record
+       requested at least three clocks before S and needed only after it
+       never answers: with the timeout off the run stops as usual, with
+       FETCH_TIMEOUT at the pattern bus's count of clocks without a
+       response in the clock ending at S - 1 it aborts at S (cause 2,
+       FETCH_TIMEOUT, FAIL_ADDR the hung record), at the count in the clock
+       ending at S the run stops with FETCH_TIMEOUT set; runs with no
+       failing compare and the bit set take exactly the normal time
+       (inward, outward with a partial mask, and inward with a slow fetch:
+       plus STALL_CYCLES). Fail walk through the engine: one tile failing
+       in four beats, another in two, reruns with FAIL_SKIP 0 to 5 (0, 1, 2
+       and 5 at 64 tiles, whose stop runs have two patterns instead of
+       three), then FAIL_SKIP 0xFFFF (nothing recorded, first_valid 0, count
+       and union of every fail)
      - N 16 / W 8 / L 256 / TL 0; N 4; N 4 / W 3 / L 15 / TL 2;
-       N 64 / TL 3
+       N 4 / TL 3; N 64 / TL 3
 
 Decisions where the specification is silent
 -------------------------------------------
@@ -262,3 +343,37 @@ Decisions where the specification is silent
 - The benches start with ``rst_n`` high and drop it at time 1, so the
   asynchronous reset takes effect before the first clock edge even from
   Verilator's random initial state.
+- After a software abort that wins over a stop, the pattern bus is checked
+  as after the stop, counted from the abort edge Ax: CYC low from the clock
+  ending at Ax + 2, no request accepted after Ax + 1 (the specification's
+  stop paragraph says the fetch stops as for a software abort).
+- FAIL_ADDR after a stop whose ERR or timeout came at S, too late to abort,
+  is not checked (the specification names only the error bit there); the
+  bench prints it.
+- The fetch faults at S - 1 and S are placed from a probe run with the same
+  fixed read latency and no fault: the pattern bus's timing before S does
+  not depend on the compares, so a record's response edge in the probe is
+  its edge in the faulty run, and the hung-record run with the timeout off
+  gives the count of clocks without a response at S - 1 and S. The faulty
+  run checks that the ERR or the count's limit falls on the intended edge;
+  a misplaced fault fails as bench timing.
+- STALL_CYCLES of a run stopped during a slow fetch counts the lost slots
+  at issue edges before S (as for an abort during a stall): S - I0 minus
+  the slots issued.
+- The checker has no TAM_LATENCY parameter (its slots arrive already
+  aligned), so the unit bench expresses the tightest read-modify-write as
+  revisits N_TILES clocks apart with no stall; the longest pipeline at the
+  shortest revisit (N_TILES = 4, TAM_LATENCY = 3) runs in ``engine_seq_n4_tl3``
+  with the engine's bound pending-write assertion.
+- At N_TILES = 64 the engine bench reads the contexts of the failing tiles
+  and of every seventh tile after a failing run, to keep the run short.
+
+Not covered by the engine unit tests
+------------------------------------
+
+- A stop taken while the issue stage is stalled at S exactly (the
+  slow-fetch stop run places the stall at random).
+- An ERR sampled at S + 1, while CYC may still be high.
+- A soft reset or a pin reset during a stopped run's drain.
+- Fail-count saturation through the whole engine (checker unit only, at
+  N_TILES = 4).

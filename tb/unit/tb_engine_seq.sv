@@ -2,7 +2,8 @@
 // memory and host: slot order and beat kinds on the WPC strobes, WPI timing,
 // no strobe while idle, in the prefill window or in a stall, exact run cycle
 // counts, software abort in every phase and every START refusal. WPO returns
-// the expected value (junk on masked lanes), so no compare may fail.
+// the expected value (junk on masked lanes) except where the bench injects a
+// failing tile or beat: stop on fail at chosen slots and the fail walk.
 module tb_engine_seq #(
     parameter int N_TILES = 16,
     parameter int TAM_W = 8,
@@ -174,14 +175,28 @@ module tb_engine_seq #(
   int flip_tile = -1;
   int flip_from = 0;
   logic [TAM_W-1:0] flip_bits = '0;
+  // Single failing beats: tile fault_tile[i] returns fault_bits[i] inverted
+  // in its shift of record fault_record[i] only.
+  localparam int MAX_FAULTS = 8;
+  int fault_count = 0;
+  int fault_tile[MAX_FAULTS];
+  int fault_record[MAX_FAULTS];
+  logic [TAM_W-1:0] fault_bits[MAX_FAULTS];
+
+  function automatic logic [TAM_W-1:0] injected_bits(input int tile, input int record);
+    logic [TAM_W-1:0] bits;
+    bits = '0;
+    if (tile == flip_tile && record >= flip_from) bits = flip_bits;
+    for (int i = 0; i < fault_count; i++)
+    if (fault_tile[i] == tile && fault_record[i] == record) bits = bits ^ fault_bits[i];
+    return bits;
+  endfunction
 
   always @(posedge clk) begin
     logic [N_TILES-1:0][TAM_W-1:0] next;
     for (int k = 0; k < N_TILES; k++) if (rst_n && wpc[k].shift) shift_count[k]++;
-    for (int k = 0; k < N_TILES; k++) begin
-      next[k] = tile_wpo(shift_count[k]);
-      if (k == flip_tile && shift_count[k] >= flip_from) next[k] = next[k] ^ flip_bits;
-    end
+    for (int k = 0; k < N_TILES; k++)
+    next[k] = tile_wpo(shift_count[k]) ^ injected_bits(k, shift_count[k]);
     for (int i = 3; i > 0; i--) wpo_hist[i] <= wpo_hist[i-1];
     wpo_hist[0] <= next;
   end
@@ -273,6 +288,55 @@ module tb_engine_seq #(
     end
   end
 
+  // Pattern bus history for the stop checks: CYC in the clock ending at each
+  // edge (a ring) and the last edge that accepted a request.
+  localparam int PAT_RING = 4096;
+  logic pat_cyc_ring[PAT_RING];
+  longint pat_last_accept = -1;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      pat_cyc_ring[now_edge()%PAT_RING] = pat_cyc;
+      if (pat_cyc && pat_stb && !pat_stall) pat_last_accept = now_edge();
+    end
+  end
+
+  // Per-record pattern bus log of the current run: the edge that accepted
+  // the request of record r and the edge that sampled its ACK or ERR (-1:
+  // none), the responses matched in order to the accepted requests; and the
+  // count of clocks without a response while CYC is high (pat_quiet_clocks)
+  // after each edge, in a ring.
+  localparam int REC_LOG = 1024;
+  longint rec_accept_edge[REC_LOG];
+  longint rec_resp_edge[REC_LOG];
+  int pend_rec[64];
+  int pend_head = 0;
+  int pend_count = 0;
+  int pat_quiet_ring[PAT_RING];
+  always @(posedge clk) begin
+    int record;
+    if (rst_n) begin
+      if (!pat_cyc) begin
+        pend_count = 0;
+      end else begin
+        if ((pat_ack || pat_err) && pend_count > 0) begin
+          record = pend_rec[pend_head];
+          if (record >= 0 && record < REC_LOG) rec_resp_edge[record] = now_edge();
+          pend_head = (pend_head + 1) % 64;
+          pend_count--;
+        end
+        if (pat_stb && !pat_stall) begin
+          record = int'((pat_adr - run_base) >> 2);
+          if (pat_adr < run_base) record = -1;
+          if (record >= 0 && record < REC_LOG) rec_accept_edge[record] = now_edge();
+          pend_rec[(pend_head+pend_count)%64] = record;
+          pend_count++;
+        end
+      end
+    end
+  end
+  // Sampled after the quiet-count monitor above has updated for this edge.
+  always @(negedge clk) if (rst_n) pat_quiet_ring[(now_edge()-1)%PAT_RING] = pat_quiet_clocks;
+
   // Control slave stall: counted every clock.
   int ctl_stall_clocks = 0;
   longint ctl_stall_last_edge = 0;
@@ -291,6 +355,12 @@ module tb_engine_seq #(
   bit run_outward;
   logic [63:0] run_mask;
 
+  // RUN_MODE.STOP_ON_FAIL, FAIL_SKIP and FETCH_TIMEOUT of the next
+  // programmed run.
+  bit bench_stop_on_fail = 1'b0;
+  logic [15:0] bench_fail_skip = 16'h0;
+  logic [15:0] bench_fetch_timeout = 16'h0;
+
   task automatic program_run(input logic [31:0] base, input int patterns, input int beats,
                              input bit outward, input logic [63:0] mask, input bit random_mask);
     rec_t rec;
@@ -302,10 +372,12 @@ module tb_engine_seq #(
     wr(REG_PAT_BASE, base);
     wr(REG_PAT_COUNT, 32'(patterns));
     wr(REG_SHIFT_BEATS, 32'(beats));
-    wr(REG_RUN_MODE, 32'(outward));
+    wr(REG_RUN_MODE,
+       (32'(outward) << RUN_MODE_OUTWARD) | (32'(bench_stop_on_fail) << RUN_MODE_STOP_ON_FAIL));
+    wr(REG_FAIL_SKIP, 32'(bench_fail_skip));
     wr(REG_TILE_MASK0, mask[31:0]);
     wr(REG_TILE_MASK1, mask[63:32]);
-    wr(REG_FETCH_TIMEOUT, 32'h0);
+    wr(REG_FETCH_TIMEOUT, 32'(bench_fetch_timeout));
     wr(REG_IRQ_EN, 32'h1 << IRQ_DONE);
     wr(REG_IRQ_STATUS, 32'h1 << IRQ_DONE);
     wr(REG_ERROR, 32'hFF);
@@ -324,6 +396,10 @@ module tb_engine_seq #(
     log_count = 0;
     wpi_changes = 0;
     irq_rise_edge = -1;
+    for (int r = 0; r < REC_LOG; r++) begin
+      rec_accept_edge[r] = -1;
+      rec_resp_edge[r]   = -1;
+    end
     u_mem.clear_counters();
     wr(REG_CTRL, 32'h1 << CTRL_START);
     start_edge = u_host.burst_accept_edge[0];
@@ -479,6 +555,8 @@ module tb_engine_seq #(
     expect_rd(REG_DONE_MAP1, aborted ? 32'h0 : mask_hi, $sformatf("%s: DONE_MAP1", name));
     expect_rd(REG_ABORT_MAP0, aborted ? mask_lo : 32'h0, $sformatf("%s: ABORT_MAP0", name));
     expect_rd(REG_ABORT_MAP1, aborted ? mask_hi : 32'h0, $sformatf("%s: ABORT_MAP1", name));
+    expect_rd(REG_STOP_MAP0, 32'h0, $sformatf("%s: STOP_MAP0", name));
+    expect_rd(REG_STOP_MAP1, 32'h0, $sformatf("%s: STOP_MAP1", name));
     checks++;
     if (irq_rise_edge != end_edge)
       fail_now(
@@ -652,8 +730,29 @@ module tb_engine_seq #(
     wr(REG_ERROR, 32'h1 << err_bit);
   endtask
 
-  // Expected context of the failing tile, from the records of the run (the
-  // merge rule of the specification's checker section).
+  // The merge rule of the specification's checker section: a failing compare
+  // counts (saturating), ORs the union, sets the sticky fail and, when nothing
+  // is recorded yet and the old count equals FAIL_SKIP, records its pattern,
+  // beat and bits.
+  function automatic ctx_t merge_rule(input ctx_t old, input int pattern, input int beat,
+                                      input logic [7:0] fail, input logic [15:0] skip);
+    ctx_t ctx;
+    ctx = old;
+    if (fail != 8'h0) begin
+      if (old.fail_count != 16'hFFFF) ctx.fail_count = old.fail_count + 16'd1;
+      ctx.fail_union = old.fail_union | fail;
+      ctx.fail = 1'b1;
+      if (!old.first_valid && old.fail_count == skip) begin
+        ctx.first_valid = 1'b1;
+        ctx.first_pattern = PAT_W'(pattern);
+        ctx.first_beat = BEAT_W'(beat);
+        ctx.first_mask = fail;
+      end
+    end
+    return ctx;
+  endfunction
+
+  // Expected context of the failing tile, from the records of the run.
   function automatic ctx_t flip_context(input int records);
     ctx_t ctx;
     rec_t rec;
@@ -662,16 +761,7 @@ module tb_engine_seq #(
     for (int r = flip_from; r < records; r++) begin
       rec  = rec_t'(u_mem.read_word(run_base + 32'(4 * r)));
       fail = 8'(flip_bits) & rec.mask & LANES;
-      if (fail != 8'h0) begin
-        if (ctx.fail_count != 16'hFFFF) ctx.fail_count++;
-        ctx.fail_union = ctx.fail_union | fail;
-        if (!ctx.fail) begin
-          ctx.fail = 1'b1;
-          ctx.first_pattern = PAT_W'(r / run_beats);
-          ctx.first_beat = BEAT_W'(r % run_beats);
-          ctx.first_mask = fail;
-        end
-      end
+      ctx  = merge_rule(ctx, r / run_beats, r % run_beats, fail, bench_fail_skip);
     end
     return ctx;
   endfunction
@@ -774,6 +864,7 @@ module tb_engine_seq #(
               $sformatf("%s: DIAG_CTX0 later", name));
     expect_rd(REG_DIAG_CTX1, {exp_ctx.fail_count, exp_ctx.fail_union, exp_ctx.first_mask},
               $sformatf("%s: DIAG_CTX1 later", name));
+    expect_rd(REG_DIAG_CTX2, {31'h0, exp_ctx.first_valid}, $sformatf("%s: DIAG_CTX2 later", name));
     expect_rd(REG_FAIL_MAP0, tile_bit[31:0], $sformatf("%s: FAIL_MAP0", name));
     expect_rd(REG_FAIL_MAP1, tile_bit[63:32], $sformatf("%s: FAIL_MAP1", name));
     expect_rd(REG_DONE_MAP0, run_mask[31:0], $sformatf("%s: DONE_MAP0", name));
@@ -784,8 +875,396 @@ module tb_engine_seq #(
     wr(REG_DIAG_INDEX, 32'((tile + 1) % N_TILES));
     expect_rd(REG_DIAG_CTX0, 32'h0, $sformatf("%s: DIAG_CTX0 of a passing tile", name));
     expect_rd(REG_DIAG_CTX1, 32'h0, $sformatf("%s: DIAG_CTX1 of a passing tile", name));
+    expect_rd(REG_DIAG_CTX2, 32'h0, $sformatf("%s: DIAG_CTX2 of a passing tile", name));
     flip_tile = -1;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Runs with failing beats: stop on fail and the fail walk
+  // ---------------------------------------------------------------------------
+  ctx_t exp_ctx_of[N_TILES];
+  logic [63:0] exp_fail_map;
+
+  // Pattern, beat (or -1 for a capture or update slot) of slot j of the run.
+  function automatic int slot_beat(input int j);
+    int beat;
+    beat = (j / N_TILES) % run_kind_beats;
+    return (beat < run_beats) ? beat : -1;
+  endfunction
+
+  function automatic logic [7:0] slot_fail_bits(input int j);
+    int tile, beat, record;
+    rec_t rec;
+    tile = j % N_TILES;
+    beat = slot_beat(j);
+    if (!run_mask[tile] || beat < 0) return 8'h0;
+    record = (j / (N_TILES * run_kind_beats)) * run_beats + beat;
+    rec = rec_t'(u_mem.read_word(run_base + 32'(4 * record)));
+    return 8'(injected_bits(tile, record)) & rec.mask & LANES;
+  endfunction
+
+  // Index of the run's first failing slot, -1 if none.
+  function automatic int first_fail_slot(input int slots);
+    for (int j = 0; j < slots; j++) if (slot_fail_bits(j) != 8'h0) return j;
+    return -1;
+  endfunction
+
+  // Expected contexts and fail map after the first issued_slots slots.
+  function automatic void model_contexts(input int issued_slots);
+    logic [7:0] bits;
+    int tile;
+    exp_fail_map = '0;
+    for (int t = 0; t < N_TILES; t++) exp_ctx_of[t] = '0;
+    for (int j = 0; j < issued_slots; j++) begin
+      bits = slot_fail_bits(j);
+      if (bits == 8'h0) continue;
+      tile = j % N_TILES;
+      exp_ctx_of[tile] = merge_rule(exp_ctx_of[tile], j / (N_TILES * run_kind_beats), slot_beat(j),
+                                    bits, bench_fail_skip);
+      exp_fail_map[tile] = 1'b1;
+    end
+  endfunction
+
+  // Every tile's context through the diagnosis window (at 64 tiles, the
+  // failing tiles and every seventh other).
+  task automatic check_all_contexts(input string name);
+    ctx_t exp;
+    for (int t = 0; t < N_TILES; t++) begin
+      if (N_TILES > 16 && !exp_fail_map[t] && (t % 7) != 0) continue;
+      exp = exp_ctx_of[t];
+      wr(REG_DIAG_INDEX, 32'(t));
+      expect_rd(REG_DIAG_CTX0, {exp.fail, 3'b000, exp.first_beat, exp.first_pattern}, $sformatf(
+                "%s: tile %0d DIAG_CTX0", name, t));
+      expect_rd(REG_DIAG_CTX1, {exp.fail_count, exp.fail_union, exp.first_mask}, $sformatf(
+                "%s: tile %0d DIAG_CTX1", name, t));
+      expect_rd(REG_DIAG_CTX2, {31'h0, exp.first_valid}, $sformatf("%s: tile %0d DIAG_CTX2", name, t
+                ));
+    end
+  endtask
+
+  localparam int NO_ABORT = 99;
+
+  // Options of the next fault run, cleared by it. bench_cmd_start: the CTRL
+  // write at S + abort_delta is a START instead of an ABORT. A fetch fault,
+  // set up by the caller on the pattern memory (ERR or a hung record) with
+  // FETCH_TIMEOUT in bench_fetch_timeout: bench_fetch_at is the edge, relative
+  // to S, that must sample the ERR or end the clock in which the pattern
+  // bus's count reaches FETCH_TIMEOUT (bench_fetch_is_timeout), NO_ABORT for
+  // none; bench_fetch_addr is the failing request's address.
+  // bench_fixed_latency: a fixed read latency instead of a random one within
+  // the bound.
+  bit bench_cmd_start = 1'b0;
+  int bench_fetch_at = NO_ABORT;
+  bit bench_fetch_is_timeout = 1'b0;
+  logic [31:0] bench_fetch_addr = 32'h0;
+  int bench_fixed_latency = 0;
+  // The last fault run's I0 and the stop edge S it could take (-1: none).
+  longint last_i0 = 0;
+  longint last_stop_edge = -1;
+
+  // A run with the bench's faults (fault_*), RUN_MODE.STOP_ON_FAIL = stop_bit
+  // and FAIL_SKIP = skip. The first failing slot k issues at If = I0 + k
+  // (I0 = E0 + N + 1, no stall within the latency bound); the stop is taken
+  // at S = If + 2 + TL if S is no later than the last slot's issue edge, and
+  // the run ends at S + TL + 2 with RUN_CYCLES = N + k + 2 TL + 5. With
+  // abort_delta the ABORT write is accepted so that the abort is taken at
+  // Ax = S + abort_delta: at or before S it wins (aborted, cause 3, end
+  // Ax + TL + 2), after S it is ignored. A fetch ERR or timeout at S - 1
+  // aborts at S (cause 1 or 2); at S it only sets its error bit. mode_write:
+  // RUN_MODE and FAIL_SKIP are rewritten right after START (the next run's
+  // values only). slow: a fetch beyond the latency bound with STALL, every
+  // tile active; If is then read from the strobe log and STALL_CYCLES =
+  // S - I0 - issued slots.
+  task automatic fault_run(input string name, input int patterns, input int beats,
+                           input bit outward, input logic [63:0] mask, input bit stop_bit,
+                           input logic [15:0] skip, input int abort_delta, input bit mode_write,
+                           input bit slow);
+    logic [31:0] base, exp_status, exp_error, fail_addr;
+    longint i0, if_edge, stop_edge, cmd_edge, soft_ax, fetch_event, fetch_ax, ax, cut;
+    longint end_edge, last_issue, accept, first_high, abort_limit;
+    int slots, k, issued, stalls, exp_stalls, stall_before, cause;
+    bit stopped, aborted, ignored, can_stop, fetch_abort;
+    string outcome;
+    rec_t  rec;
+    base = 32'h0000_D000;
+    bench_stop_on_fail = stop_bit;
+    bench_fail_skip = skip;
+    program_run(base, patterns, beats, outward, mask, 1'b1);
+    // Every injected beat compares all lanes, so it fails if its tile is active.
+    for (int i = 0; i < fault_count; i++) begin
+      rec = rec_t'(u_mem.read_word(base + 32'(4 * fault_record[i])));
+      rec.mask = 8'hFF;
+      u_mem.write_word(base + 32'(4 * fault_record[i]), rec);
+    end
+    if (slow) begin
+      u_mem.latency_min = N_TILES;
+      u_mem.latency_max = 3 * N_TILES;
+      u_mem.stall_pct   = 50;
+    end else if (bench_fixed_latency > 0) begin
+      u_mem.latency_min = bench_fixed_latency;
+      u_mem.latency_max = bench_fixed_latency;
+      u_mem.stall_pct   = 0;
+    end else begin
+      u_mem.latency_min = 1;
+      u_mem.latency_max = N_TILES - 2;
+      u_mem.stall_pct   = 0;
+    end
+    pat_quiet_limit = int'(bench_fetch_timeout);
+    pat_reach_edge = -1;
+    pat_err_edge = -1;
+    pat_fail_edge = -1;
+    pat_cyc_after = -1;
+    pat_req_after = 0;
+    stall_before = ctl_stall_clocks;
+    start_run(base, patterns, beats, outward, mask);
+    if (mode_write) begin
+      wr(REG_RUN_MODE,
+         (32'(outward) << RUN_MODE_OUTWARD) | (32'(!stop_bit) << RUN_MODE_STOP_ON_FAIL));
+      wr(REG_FAIL_SKIP, 32'(skip ^ 16'h0001));
+    end
+    slots = N_TILES * patterns * run_kind_beats;
+    i0 = start_edge + N_TILES + 1;
+    last_issue = i0 + slots - 1;
+    k = first_fail_slot(slots);
+    if_edge = i0 + k;
+    stop_edge = if_edge + 2 + TAM_LATENCY;
+    cmd_edge = -1;
+    if (abort_delta != NO_ABORT && k >= 0) begin
+      cmd_edge = stop_edge + abort_delta;
+      while (now_edge() < cmd_edge - 3) @(posedge clk);
+      wr(REG_CTRL, 32'h1 << (bench_cmd_start ? CTRL_START : CTRL_ABORT));
+      accept = u_host.burst_accept_edge[0];
+      checks++;
+      if (accept + 1 != cmd_edge)
+        fail_now(
+            $sformatf(
+            "%s: bench timing, CTRL accepted at edge %0d, wanted %0d", name, accept, cmd_edge - 1));
+    end
+    wait_run_end(name);
+    u_mem.latency_min = 1;
+    u_mem.latency_max = N_TILES - 2;
+    u_mem.stall_pct = 0;
+    u_mem.err_en = 1'b0;
+    u_mem.hang_en = 1'b0;
+    pat_quiet_limit = 0;
+    check_strobes(name, slots, 1'b1, stalls);
+    if (slow && k >= 0 && k < log_count) begin
+      // Every tile active: strobe j is slot j.
+      if_edge   = log_edge[k] - 1;
+      stop_edge = if_edge + 2 + TAM_LATENCY;
+    end
+    // The fetch fault as the pattern bus shows it: the bench's placement is
+    // checked, and its abort would be taken at the next edge.
+    fetch_event = -1;
+    fetch_ax = -1;
+    if (bench_fetch_at != NO_ABORT && k >= 0) begin
+      fetch_event = stop_edge + bench_fetch_at;
+      fetch_ax = fetch_event + 1;
+      checks++;
+      if (pat_fail_edge != fetch_event ||
+          (bench_fetch_is_timeout ? pat_reach_edge : pat_err_edge) != fetch_event)
+        fail_now($sformatf(
+                 "%s: bench timing, the pattern bus shows ERR at edge %0d and the count at the limit at %0d, wanted %0s at S %0d = %0d",
+                 name,
+                 pat_err_edge,
+                 pat_reach_edge,
+                 bench_fetch_is_timeout ? "the limit" : "ERR",
+                 bench_fetch_at,
+                 fetch_event
+                 ));
+    end
+    soft_ax = (cmd_edge >= 0 && !bench_cmd_start) ? cmd_edge : -1;
+    can_stop = stop_bit && k >= 0 && (stop_edge <= last_issue + (slow ? stalls : 0));
+    // The earliest abort wins where it is taken at or before S (or the last
+    // slot's issue edge when no stop is due); a later one is ignored.
+    ax = soft_ax;
+    fetch_abort = 1'b0;
+    if (fetch_ax >= 0 && (ax < 0 || fetch_ax < ax)) begin
+      ax = fetch_ax;
+      fetch_abort = 1'b1;
+    end
+    abort_limit = can_stop ? stop_edge : last_issue + (slow ? stalls : 0);
+    aborted = (ax >= 0) && (ax <= abort_limit);
+    ignored = (ax >= 0) && !aborted;
+    stopped = can_stop && !aborted;
+    cause = !aborted ? CAUSE_NONE : !fetch_abort ? CAUSE_SOFTWARE :
+        bench_fetch_is_timeout ? CAUSE_TIMEOUT : CAUSE_FETCH;
+    cut = -1;
+    if (aborted || stopped) begin
+      cut = aborted ? ax : stop_edge;
+      end_edge = cut + TAM_LATENCY + 2;
+      issued = 0;
+      if (slow) begin
+        for (int s = 0; s < log_count && s < LOG_MAX; s++) if (log_edge[s] <= cut) issued++;
+        exp_stalls = int'(cut - i0) - issued;
+      end else begin
+        issued = int'(cut - i0);
+        exp_stalls = 0;
+      end
+    end else begin
+      issued = slots;
+      exp_stalls = slow ? stalls : 0;
+      end_edge = start_edge + slots + N_TILES + TAM_LATENCY + 3 + exp_stalls;
+    end
+    model_contexts(issued);
+    checks++;
+    if (log_count != count_active(issued))
+      fail_now($sformatf(
+               "%s: %0d strobes, expected %0d (slots issued before the end)",
+               name,
+               log_count,
+               count_active(
+                   issued
+               )
+               ));
+    if (irq_rise_edge != end_edge)
+      fail_now($sformatf(
+               "%s: run end (irq_o) at edge %0d, expected %0d (first failing slot %0d)",
+               name,
+               irq_rise_edge,
+               end_edge,
+               k
+               ));
+    if (stopped && !slow) begin
+      checks++;
+      if (end_edge - start_edge != longint'(N_TILES + k + 2 * TAM_LATENCY + 5))
+        fail_now($sformatf("%s: bench: stop end edge off the formula", name));
+      if (end_edge != if_edge + 2 * TAM_LATENCY + 4)
+        fail_now($sformatf("%s: bench: stop end edge not If + 2 TL + 4", name));
+    end
+    exp_error = 32'h0;
+    if (fetch_event >= 0) exp_error[bench_fetch_is_timeout?ERR_TIMEOUT : ERR_FETCH] = 1'b1;
+    if (cmd_edge >= 0 && bench_cmd_start) exp_error[ERR_START_BUSY] = 1'b1;
+    exp_status = 32'h0;
+    exp_status[STATUS_RUN_END] = 1'b1;
+    exp_status[STATUS_STOPPED] = stopped;
+    exp_status[STATUS_ABORTED] = aborted;
+    exp_status[STATUS_CAUSE_LSB+:2] = 2'(cause);
+    exp_status[STATUS_ANY_FAIL] = (exp_fail_map != 0);
+    expect_rd(REG_STATUS, exp_status, $sformatf("%s: STATUS", name));
+    expect_rd(REG_ERROR, exp_error, $sformatf("%s: ERROR", name));
+    expect_rd(REG_IRQ_STATUS, (32'h1 << IRQ_DONE) | (32'(exp_error != 0) << IRQ_ERROR), $sformatf(
+              "%s: IRQ_STATUS", name));
+    // FAIL_ADDR: cleared by START, the request's address after a fetch abort;
+    // not checked for an ERR or timeout that the stop made too late to abort.
+    if (fetch_event < 0) expect_rd(REG_FAIL_ADDR, 32'h0, $sformatf("%s: FAIL_ADDR", name));
+    else if (aborted && fetch_abort)
+      expect_rd(REG_FAIL_ADDR, bench_fetch_addr, $sformatf("%s: FAIL_ADDR", name));
+    else begin
+      rd(REG_FAIL_ADDR, fail_addr);
+      $display("NOTE: %s: FAIL_ADDR 0x%08h after a stop with a late fetch fault", name, fail_addr);
+    end
+    expect_rd(REG_RUN_CYCLES, 32'(end_edge - start_edge), $sformatf("%s: RUN_CYCLES", name));
+    expect_rd(REG_STALL_CYCLES, 32'(exp_stalls), $sformatf("%s: STALL_CYCLES", name));
+    expect_rd(REG_ACTIVE_MAP0, run_mask[31:0], $sformatf("%s: ACTIVE_MAP0", name));
+    expect_rd(REG_ACTIVE_MAP1, run_mask[63:32], $sformatf("%s: ACTIVE_MAP1", name));
+    expect_rd(REG_FAIL_MAP0, exp_fail_map[31:0], $sformatf("%s: FAIL_MAP0", name));
+    expect_rd(REG_FAIL_MAP1, exp_fail_map[63:32], $sformatf("%s: FAIL_MAP1", name));
+    expect_rd(REG_DONE_MAP0, (stopped || aborted) ? 32'h0 : run_mask[31:0], $sformatf(
+              "%s: DONE_MAP0", name));
+    expect_rd(REG_DONE_MAP1, (stopped || aborted) ? 32'h0 : run_mask[63:32], $sformatf(
+              "%s: DONE_MAP1", name));
+    expect_rd(REG_ABORT_MAP0, aborted ? run_mask[31:0] : 32'h0, $sformatf("%s: ABORT_MAP0", name));
+    expect_rd(REG_ABORT_MAP1, aborted ? run_mask[63:32] : 32'h0, $sformatf("%s: ABORT_MAP1", name));
+    expect_rd(REG_STOP_MAP0, stopped ? run_mask[31:0] : 32'h0, $sformatf("%s: STOP_MAP0", name));
+    expect_rd(REG_STOP_MAP1, stopped ? run_mask[63:32] : 32'h0, $sformatf("%s: STOP_MAP1", name));
+    checks++;
+    if (ctl_stall_clocks != stall_before + 1 || ctl_stall_last_edge != end_edge + 1)
+      fail_now($sformatf(
+               "%s: ctl_stall_o high %0d clocks over the run, last in the clock ending at %0d; expected once, at %0d",
+               name,
+               ctl_stall_clocks - stall_before,
+               ctl_stall_last_edge,
+               end_edge + 1
+               ));
+    if (stopped || aborted) begin
+      // The sequencer's fetch stop pulse is registered at the stop or abort
+      // edge: CYC is high at most in the clock ending at cut + 1, low from
+      // the clock ending at cut + 2 on, and no request is accepted after
+      // cut + 1.
+      first_high = -1;
+      for (longint e = cut + 2; e < now_edge() && e < cut + PAT_RING; e++)
+      if (first_high < 0 && pat_cyc_ring[e%PAT_RING] !== 1'b0) first_high = e;
+      checks++;
+      if (first_high >= 0)
+        fail_now($sformatf(
+                 "%s: pattern CYC high in the clock ending at %0s + %0d (%0s edge %0d); expected low from %0s + 2 on",
+                 name,
+                 stopped ? "S" : "Ax",
+                 first_high - cut,
+                 stopped ? "stop" : "abort",
+                 cut,
+                 stopped ? "S" : "Ax"
+                 ));
+      if (pat_last_accept > cut + 1)
+        fail_now($sformatf(
+                 "%s: pattern request accepted at edge %0d, later than %0s + 1 (%0s edge %0d)",
+                 name,
+                 pat_last_accept,
+                 stopped ? "S" : "Ax",
+                 stopped ? "stop" : "abort",
+                 cut
+                 ));
+    end
+    if (aborted && fetch_abort) begin
+      checks++;
+      if (pat_cyc_after != 0)
+        fail_now($sformatf(
+                 "%s: CYC not dropped in the clock after the %0s",
+                 name,
+                 bench_fetch_is_timeout ? "timeout count" : "ERR"
+                 ));
+      if (pat_req_after != 0)
+        fail_now($sformatf("%s: %0d requests after the fetch abort", name, pat_req_after));
+    end
+    if (pat_cyc !== 1'b0) fail_now($sformatf("%s: pattern CYC high after the run", name));
+    if (u_mem.violation_count != 0) fail_now($sformatf("%s: pattern bus violations", name));
+    check_all_contexts(name);
+    if (aborted) outcome = $sformatf("aborted (cause %0d)", cause);
+    else if (stopped) outcome = ignored ? "stopped, abort ignored" : "stopped";
+    else outcome = ignored ? "abort ignored, completed" : "completed";
+    $display("NOTE: %s: first failing slot %0d, %0s, %0d slots issued, %0d clocks", name, k,
+             outcome, issued, end_edge - start_edge);
+    if (stopped && !slow && abort_delta == NO_ABORT && fetch_event < 0)
+      $display(
+          "FIGURE: %s_stop_cycles_n%0d_tl%0d = %0d (N + k + 2 TL + 5 = %0d)",
+          name,
+          N_TILES,
+          TAM_LATENCY,
+          end_edge - start_edge,
+          N_TILES + k + 2 * TAM_LATENCY + 5
+      );
+    last_i0 = i0;
+    last_stop_edge = can_stop ? stop_edge : -1;
+    fault_count = 0;
+    bench_stop_on_fail = 1'b0;
+    bench_fail_skip = 16'h0;
+    bench_fetch_timeout = 16'h0;
+    bench_cmd_start = 1'b0;
+    bench_fetch_at = NO_ABORT;
+    bench_fetch_is_timeout = 1'b0;
+    bench_fixed_latency = 0;
+  endtask
+
+  // One failing beat: tile, record, bits.
+  task automatic add_fault(input int tile, input int record, input logic [TAM_W-1:0] bits);
+    fault_tile[fault_count]   = tile;
+    fault_record[fault_count] = record;
+    fault_bits[fault_count]   = bits;
+    fault_count++;
+  endtask
+
+  // Tile and record of slot j in a run of beats shift beats (kind_beats per
+  // pattern), for placing a fault at a chosen slot.
+  function automatic int record_of_slot(input int j, input int beats, input int kind_beats);
+    return (j / (N_TILES * kind_beats)) * beats + (j / N_TILES) % kind_beats;
+  endfunction
+
+  // First slot (index in the run) of record r, inward.
+  function automatic int first_slot_of_record(input int record, input int beats,
+                                              input int kind_beats);
+    return ((record / beats) * kind_beats + record % beats) * N_TILES;
+  endfunction
 
   // Like wait_run_end, but a run still busy after max_clocks is a hang and
   // stops the test at once.
@@ -925,6 +1404,8 @@ module tb_engine_seq #(
     expect_rd(REG_DONE_MAP1, 32'h0, $sformatf("%s: DONE_MAP1", name));
     expect_rd(REG_FAIL_MAP0, 32'h0, $sformatf("%s: FAIL_MAP0", name));
     expect_rd(REG_FAIL_MAP1, 32'h0, $sformatf("%s: FAIL_MAP1", name));
+    expect_rd(REG_STOP_MAP0, 32'h0, $sformatf("%s: STOP_MAP0", name));
+    expect_rd(REG_STOP_MAP1, 32'h0, $sformatf("%s: STOP_MAP1", name));
     if (pat_cyc !== 1'b0) fail_now($sformatf("%s: pattern CYC high after the run", name));
     if (u_mem.violation_count != 0) fail_now($sformatf("%s: pattern bus violations", name));
     $display("NOTE: %s: abort taken %0d clocks after START, %0d strobes, %0d lost slots", name,
@@ -950,6 +1431,7 @@ module tb_engine_seq #(
     expect_rd(REG_TILE_MASK0, 32'h0, $sformatf("%s: TILE_MASK0", name));
     expect_rd(REG_TILE_MASK1, 32'h0, $sformatf("%s: TILE_MASK1", name));
     expect_rd(REG_FETCH_TIMEOUT, 32'h0, $sformatf("%s: FETCH_TIMEOUT", name));
+    expect_rd(REG_FAIL_SKIP, 32'h0, $sformatf("%s: FAIL_SKIP", name));
     expect_rd(REG_FAIL_MAP0, 32'h0, $sformatf("%s: FAIL_MAP0", name));
     expect_rd(REG_FAIL_MAP1, 32'h0, $sformatf("%s: FAIL_MAP1", name));
     expect_rd(REG_ABORT_MAP0, 32'h0, $sformatf("%s: ABORT_MAP0", name));
@@ -964,10 +1446,13 @@ module tb_engine_seq #(
     expect_rd(REG_DIAG_INDEX, 32'h0, $sformatf("%s: DIAG_INDEX", name));
     expect_rd(REG_DIAG_CTX0, 32'h0, $sformatf("%s: DIAG_CTX0", name));
     expect_rd(REG_DIAG_CTX1, 32'h0, $sformatf("%s: DIAG_CTX1", name));
+    expect_rd(REG_DIAG_CTX2, 32'h0, $sformatf("%s: DIAG_CTX2", name));
     expect_rd(REG_SER_CMD, 32'h0, $sformatf("%s: SER_CMD", name));
     expect_rd(REG_SER_DIN, 32'h0, $sformatf("%s: SER_DIN", name));
     expect_rd(REG_SER_DOUT, 32'h0, $sformatf("%s: SER_DOUT", name));
     expect_rd(REG_WSC_SEL, 32'h0, $sformatf("%s: WSC_SEL", name));
+    expect_rd(REG_STOP_MAP0, 32'h0, $sformatf("%s: STOP_MAP0", name));
+    expect_rd(REG_STOP_MAP1, 32'h0, $sformatf("%s: STOP_MAP1", name));
     checks++;
     if (irq !== 1'b0) fail_now($sformatf("%s: irq_o high", name));
     if (pat_cyc !== 1'b0 || pat_stb !== 1'b0) fail_now($sformatf("%s: pattern CYC or STB", name));
@@ -1199,6 +1684,258 @@ module tb_engine_seq #(
       u_mem.latency_min = 1;
       u_mem.latency_max = N_TILES - 2;
       u_mem.stall_pct = 0;
+    end
+
+    // 9. Stop on fail (RUN_MODE.STOP_ON_FAIL): the first failing compare at
+    //    the run's first slot, at its last shift slot, at the latest slot that
+    //    still stops, in the middle with failing tiles in and after the drain,
+    //    with FAIL_SKIP 1, behind an inactive failing tile, outward, with an
+    //    abort one clock before, in the stop's clock and in every clock of the
+    //    drain, with the bit changed during the run, with a slow fetch, at
+    //    four more slots, with START in the drain and with a fetch ERR or
+    //    timeout at S - 1 and S; then fault-free runs with the bit set take
+    //    exactly the normal time.
+    begin
+      localparam int SB = 5;  // shift beats
+      localparam int KB = SB + 1;  // beats of an inward pattern
+      // Patterns: two at 64 tiles, to keep the run short.
+      localparam int PC = (N_TILES > 16) ? 2 : 3;
+      logic [TAM_W-1:0] all_lanes;
+      int total, slot, tile, mid_slot;
+      all_lanes = TAM_W'(LANES);
+      total = N_TILES * PC * KB;
+      mid_slot = N_TILES * (KB + 1) + 1;
+      add_fault(0, 0, all_lanes);
+      fault_run("stop_first_slot", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      // Tile N-1 in the last shift beat: at N_TILES = 4 with TAM_LATENCY = 3
+      // the stop edge falls after the last slot's issue edge, so no stop.
+      add_fault(N_TILES - 1, PC * SB - 1, TAM_W'(1));
+      fault_run("stop_last_shift", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      // S at the last slot's issue edge exactly (that slot does not issue):
+      // possible where slot total - TL - 3 is a shift slot (N <= TL + 2).
+      slot = total - TAM_LATENCY - 3;
+      if ((slot / N_TILES) % KB < SB) begin
+        add_fault(slot % N_TILES, record_of_slot(slot, SB, KB), all_lanes);
+        fault_run("stop_at_last_issue", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      end
+      // Pattern 1, beat 1, tile 1; the last drained slot (issued at S - 1)
+      // fails too, and the first slot not issued would.
+      slot = N_TILES * (KB + 1) + 1;
+      for (int skip = 0; skip < 2; skip++) begin
+        add_fault(1, record_of_slot(slot, SB, KB), all_lanes);
+        add_fault((slot + TAM_LATENCY + 1) % N_TILES, record_of_slot(slot + TAM_LATENCY + 1, SB, KB
+                  ), TAM_W'(1));
+        add_fault((slot + TAM_LATENCY + 2) % N_TILES, record_of_slot(slot + TAM_LATENCY + 2, SB, KB
+                  ), TAM_W'(1) << (TAM_W - 1));
+        fault_run($sformatf("stop_mid_drain_skip%0d", skip), PC, SB, 1'b0, all_tiles, 1'b1,
+                  16'(skip), NO_ABORT, 1'b0, 1'b0);
+      end
+      // Tile 0 is inactive: its failing beat is no compare.
+      add_fault(0, 0, all_lanes);
+      add_fault(N_TILES / 2, 7, all_lanes);
+      fault_run("stop_partial_mask", PC, SB, 1'b0, some_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      // Outward: pattern 1, last shift beat.
+      add_fault(N_TILES / 2, 4 + 3, all_lanes);
+      fault_run("stop_outward", 2, 4, 1'b1, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      // An abort taken at S - 1 or S wins; one taken later, at S + 1 up to
+      // the end edge S + TL + 2, is ignored.
+      for (int delta = -1; delta <= TAM_LATENCY + 2; delta++) begin
+        add_fault(1, record_of_slot(slot, SB, KB), all_lanes);
+        add_fault((slot + TAM_LATENCY + 1) % N_TILES, record_of_slot(slot + TAM_LATENCY + 1, SB, KB
+                  ), TAM_W'(1));
+        fault_run($sformatf(
+                  "stop_abort_at_s%0s%0d", (delta < 0) ? "m" : "p", (delta < 0) ? -delta : delta),
+                  PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, delta, 1'b0, 1'b0);
+      end
+      // RUN_MODE written during the run takes effect at the next START only.
+      add_fault(2, 6, all_lanes);
+      fault_run("stop_bit_set_during_run", PC, SB, 1'b0, all_tiles, 1'b0, 16'h0, NO_ABORT, 1'b1,
+                1'b0);
+      add_fault(2, 6, all_lanes);
+      fault_run("stop_bit_cleared_during_run", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b1,
+                1'b0);
+      // A slow fetch: lost slots before the stop count in STALL_CYCLES.
+      add_fault(N_TILES / 2, 8, all_lanes);
+      fault_run("stop_slow_fetch", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b1);
+      // More first failing slots: the last tile of the first beat, the last
+      // shift slot before a capture beat (the drained slots are captures),
+      // the first slot of the second pattern and tile 0 in the last
+      // pattern's last shift beat.
+      for (int i = 0; i < 4; i++) begin
+        slot = (i == 0) ? N_TILES - 1 : (i == 1) ? N_TILES * SB - 1 : (i == 2) ? N_TILES * KB :
+            N_TILES * KB * (PC - 1) + N_TILES * (SB - 1);
+        add_fault(slot % N_TILES, record_of_slot(slot, SB, KB), all_lanes);
+        fault_run($sformatf("stop_slot_%0d", slot), PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT,
+                  1'b0, 1'b0);
+      end
+      // START in the stop's clock and during the drain: refused with
+      // START_BUSY, the run ends stopped all the same.
+      for (int delta = 0; delta <= TAM_LATENCY + 1; delta++) begin
+        add_fault(1, record_of_slot(mid_slot, SB, KB), all_lanes);
+        bench_cmd_start = 1'b1;
+        fault_run($sformatf("stop_start_at_sp%0d", delta), PC, SB, 1'b0, all_tiles, 1'b1, 16'h0,
+                  delta, 1'b0, 1'b0);
+      end
+      // Fetch ERR and timeout around the stop edge, at a fixed read latency.
+      // A fault-free probe run logs the edge that samples each record's ACK;
+      // the first failing slot is then placed so that a record needed only
+      // after S has its ERR sampled at S - 1 (the abort is taken at S and
+      // wins: cause 1) or at S (the stop stands, FETCH_ERR is still set).
+      for (int shift = 0; shift < 2; shift++) begin
+        int lat, found, k_err;
+        found = -1;
+        k_err = -1;
+        lat   = 1;
+        for (int attempt = 0; attempt < 3 && found < 0; attempt++) begin
+          lat = (attempt == 0) ? N_TILES / 2 : (attempt == 1) ? 1 : N_TILES - 2;
+          bench_fixed_latency = lat;
+          fault_run($sformatf("stop_err_probe_%0d_lat%0d", shift, lat), PC, SB, 1'b0, all_tiles,
+                    1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+          for (int r = 4; r < PC * SB && found < 0; r++) begin
+            int k_try;
+            if (rec_resp_edge[r] < 0) continue;
+            k_try = int'(rec_resp_edge[r] - last_i0) + shift - 2 - TAM_LATENCY;
+            if (k_try < 0 || (k_try / N_TILES) % KB >= SB) continue;
+            if (first_slot_of_record(r, SB, KB) < k_try + 2 + TAM_LATENCY) continue;
+            found = r;
+            k_err = k_try;
+          end
+        end
+        checks++;
+        if (found < 0) begin
+          fail_now($sformatf("stop with ERR at S - %0d: bench found no record to place", shift));
+        end else begin
+          add_fault(k_err % N_TILES, record_of_slot(k_err, SB, KB), all_lanes);
+          u_mem.err_en = 1'b1;
+          u_mem.err_addr = 32'h0000_D000 + 32'(4 * found);
+          bench_fetch_at = -shift;
+          bench_fetch_is_timeout = 1'b0;
+          bench_fetch_addr = 32'h0000_D000 + 32'(4 * found);
+          bench_fixed_latency = lat;
+          fault_run(shift ? "stop_err_at_sm1" : "stop_err_at_s", PC, SB, 1'b0, all_tiles, 1'b1,
+                    16'h0, NO_ABORT, 1'b0, 1'b0);
+        end
+      end
+      // Timeout: the newest record requested at least three clocks before S
+      // (first failing slot mid_slot) and needed only after it never answers.
+      // A run with the timeout off stops as usual and gives the pattern bus's
+      // count of clocks without a response in the clocks ending at S - 1 and
+      // S; FETCH_TIMEOUT set to the first aborts at S (cause 2), set to the
+      // second lets the stop stand with FETCH_TIMEOUT set.
+      begin
+        int lat, hang_rec, quiet_s, quiet_s1;
+        longint stop_rel;
+        lat = N_TILES / 2;
+        bench_fixed_latency = lat;
+        fault_run("stop_hang_probe", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+        stop_rel = mid_slot + 2 + TAM_LATENCY;
+        hang_rec = -1;
+        for (int r = 0; r < PC * SB; r++)
+        if (rec_accept_edge[r] >= 0 && rec_accept_edge[r] - last_i0 <= stop_rel - 3 &&
+            first_slot_of_record(
+                r, SB, KB
+            ) >= stop_rel)
+          hang_rec = r;
+        checks++;
+        if (hang_rec < 0) begin
+          fail_now("stop with a timeout: bench found no record to hang");
+        end else begin
+          add_fault(1, record_of_slot(mid_slot, SB, KB), all_lanes);
+          u_mem.hang_en = 1'b1;
+          u_mem.hang_addr = 32'h0000_D000 + 32'(4 * hang_rec);
+          bench_fixed_latency = lat;
+          fault_run("stop_hung_fetch", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+          quiet_s  = pat_quiet_ring[last_stop_edge%PAT_RING];
+          quiet_s1 = pat_quiet_ring[(last_stop_edge-1)%PAT_RING];
+          checks++;
+          if (last_stop_edge < 0 || quiet_s1 < 1 || quiet_s != quiet_s1 + 1) begin
+            fail_now(
+                $sformatf(
+                "stop with a timeout: bench, count %0d and %0d at S - 1 and S", quiet_s1, quiet_s));
+          end else begin
+            for (int shift = 0; shift < 2; shift++) begin
+              add_fault(1, record_of_slot(mid_slot, SB, KB), all_lanes);
+              u_mem.hang_en = 1'b1;
+              u_mem.hang_addr = 32'h0000_D000 + 32'(4 * hang_rec);
+              bench_fetch_timeout = 16'(shift ? quiet_s1 : quiet_s);
+              bench_fetch_at = -shift;
+              bench_fetch_is_timeout = 1'b1;
+              bench_fetch_addr = 32'h0000_D000 + 32'(4 * hang_rec);
+              bench_fixed_latency = lat;
+              fault_run(shift ? "stop_timeout_at_sm1" : "stop_timeout_at_s", PC, SB, 1'b0,
+                        all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+            end
+          end
+        end
+      end
+      // No failing compare: the bit changes nothing.
+      u_mem.latency_min  = N_TILES - 2;
+      u_mem.latency_max  = N_TILES - 2;
+      bench_stop_on_fail = 1'b1;
+      full_run("no_fail_stop_bit", 32'h0000_E000, PC, SB, 1'b0, all_tiles, 1'b1, 1'b1);
+      bench_stop_on_fail = 1'b1;
+      full_run("no_fail_stop_bit_outward", 32'h0000_E800, 2, 4, 1'b1, some_tiles, 1'b1, 1'b1);
+      // And with a slow fetch: the normal time plus STALL_CYCLES.
+      u_mem.latency_min  = N_TILES;
+      u_mem.latency_max  = 3 * N_TILES;
+      u_mem.stall_pct    = 60;
+      bench_stop_on_fail = 1'b1;
+      full_run("no_fail_stop_bit_slow", 32'h0000_F000, PC, SB, 1'b0, all_tiles, 1'b0, 1'b0);
+      u_mem.stall_pct    = 0;
+      bench_stop_on_fail = 1'b0;
+      u_mem.latency_min  = 1;
+      u_mem.latency_max  = N_TILES - 2;
+    end
+
+    // 10. Fail walk through the engine: tile N-2 fails in four beats, tile 1
+    //     in two; reruns with FAIL_SKIP = 0 to 5 record each fail in turn,
+    //     then nothing, with the count and union unchanged; then FAIL_SKIP
+    //     0xFFFF.
+    for (int skip = 0; skip <= 5; skip++) begin
+      // At 64 tiles FAIL_SKIP 0, 1, 2 and 5 only, to keep the run short.
+      if (N_TILES > 16 && (skip == 3 || skip == 4)) continue;
+      add_fault(N_TILES - 2, 1, TAM_W'(1));
+      add_fault(N_TILES - 2, 4, TAM_W'(LANES));
+      add_fault(N_TILES - 2, 9, TAM_W'(1) << (TAM_W - 1));
+      add_fault(N_TILES - 2, 14, TAM_W'(LANES));
+      add_fault(1, 3, TAM_W'(LANES));
+      add_fault(1, 10, TAM_W'(1));
+      fault_run($sformatf("fail_walk_skip%0d", skip), 3, 5, 1'b0, all_tiles, 1'b0, 16'(skip),
+                NO_ABORT, 1'b0, 1'b0);
+    end
+    // FAIL_SKIP = 0xFFFF: nothing recorded, first_valid 0, count and union
+    // as before.
+    add_fault(N_TILES - 2, 1, TAM_W'(1));
+    add_fault(N_TILES - 2, 4, TAM_W'(LANES));
+    add_fault(1, 3, TAM_W'(LANES));
+    fault_run("fail_walk_skip_ffff", 3, 5, 1'b0, all_tiles, 1'b0, 16'hFFFF, NO_ABORT, 1'b0, 1'b0);
+
+    // 11. Random failing beats (up to MAX_FAULTS, on random tiles and
+    //     records, back-to-back visits of a tile among them), random
+    //     FAIL_SKIP, tile mask and stop bit, inward and outward: every
+    //     context, map and the end against the model.
+    for (int run = 0; run < ((N_TILES > 16) ? 4 : 6); run++) begin
+      int beats, patterns, tile0;
+      bit outward;
+      outward = run[0];
+      patterns = 2 + $urandom_range(1);
+      beats = 2 + $urandom_range(3);
+      tile0 = $urandom_range(N_TILES - 1);
+      for (int i = 0; i < MAX_FAULTS; i++) begin
+        int first, records;
+        // Stopping runs fail late in the run only, so that they stop late.
+        records = patterns * beats;
+        first   = (run >= 3) ? records / 2 : 0;
+        // Half the faults on one tile in consecutive records.
+        if (i < MAX_FAULTS / 2)
+          add_fault(tile0, first + (i + run) % (records - first), TAM_W'($urandom));
+        else
+          add_fault($urandom_range(N_TILES - 1), first + $urandom_range(records - first - 1),
+                    TAM_W'($urandom));
+      end
+      fault_run($sformatf("random_faults_%0d", run), patterns, beats, outward,
+                run[1] ? some_tiles | (64'h1 << tile0) : all_tiles, run >= 3, 16'($urandom_range(2
+                )), NO_ABORT, 1'b0, 1'b0);
     end
 
     // 8. A clean run after everything above.

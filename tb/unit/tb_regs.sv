@@ -1,7 +1,8 @@
 // Unit test of herd_tam_regs alone: reset values, access types, byte enables,
 // write-one-to-clear, ERR on unmapped offsets, pipelined accesses, DIAG_INDEX
-// stall, START / SER_CMD / WSC_SEL refusals, status and interrupt. The other
-// engine units are replaced by small behavioural models driven by this bench.
+// stall, START / SER_CMD / WSC_SEL refusals, status (stopped runs included)
+// and interrupt. The other engine units are replaced by small behavioural
+// models driven by this bench.
 module tb_regs #(
     parameter int N_TILES = 16,
     parameter int TAM_W = 8,
@@ -36,12 +37,13 @@ module tb_regs #(
   logic irq;
 
   // Unit inputs, driven by this bench
-  logic seq_run_busy, seq_run_end, seq_run_aborted;
+  logic seq_run_busy, seq_run_end, seq_run_aborted, seq_run_stopped;
   abort_cause_e seq_abort_cause;
   logic [31:0] seq_run_cycles = 32'h0, seq_stall_cycles = 32'h0;
   logic fetch_err = 1'b0, fetch_timeout = 1'b0;
   logic [31:0] fetch_fail_addr = 32'h0;
   logic [N_TILES-1:0] active_map = '0, fail_map = '0, abort_map = '0, done_map = '0;
+  logic [N_TILES-1:0] stop_map = '0;
   ctx_t diag_ctx;
   logic ser_busy;
   logic [31:0] ser_dout = 32'h0;
@@ -91,6 +93,7 @@ module tb_regs #(
       .seq_run_busy_i        (seq_run_busy),
       .seq_run_end_i         (seq_run_end),
       .seq_run_aborted_i     (seq_run_aborted),
+      .seq_run_stopped_i     (seq_run_stopped),
       .seq_abort_cause_i     (seq_abort_cause),
       .seq_run_cycles_i      (seq_run_cycles),
       .seq_stall_cycles_i    (seq_stall_cycles),
@@ -101,6 +104,7 @@ module tb_regs #(
       .chk_fail_map_i        (fail_map),
       .chk_abort_map_i       (abort_map),
       .chk_done_map_i        (done_map),
+      .chk_stop_map_i        (stop_map),
       .chk_diag_ctx_i        (diag_ctx),
       .ser_busy_i            (ser_busy),
       .ser_dout_i            (ser_dout),
@@ -115,10 +119,12 @@ module tb_regs #(
   // With abort_end_delay > 0 an abort pulse taken at edge Ax ends the run at
   // edge Ax + abort_end_delay (aborted, cause software), as the sequencer's
   // drain does. At the end edge the tile post_ctx_tile gets post_ctx when
-  // post_ctx_en is set: the checker's last context write.
+  // post_ctx_en is set: the checker's last context write. The aborted and
+  // stopped outcome flops stay set after the end until the next start pulse.
   int run_len = 8;
   bit end_now = 1'b0;
   bit end_aborted = 1'b0;
+  bit end_stopped = 1'b0;
   abort_cause_e end_cause = CAUSE_NONE;
   int run_left;
   int abort_end_delay = 0;
@@ -134,6 +140,7 @@ module tb_regs #(
       seq_run_busy <= 1'b0;
       seq_run_end <= 1'b0;
       seq_run_aborted <= 1'b0;
+      seq_run_stopped <= 1'b0;
       seq_abort_cause <= CAUSE_NONE;
       run_left   = 0;
       abort_left = -1;
@@ -143,9 +150,7 @@ module tb_regs #(
         run_end_edge = u_host.edge_count + 1;
         if (post_ctx_en) ctx_table[post_ctx_tile] = post_ctx;
         seq_run_busy <= 1'b0;
-        seq_run_end <= 1'b0;
-        seq_run_aborted <= 1'b0;
-        seq_abort_cause <= CAUSE_NONE;
+        seq_run_end  <= 1'b0;
         abort_left = -1;
       end else if (seq_run_busy) begin
         if (run_left > 0) run_left--;
@@ -160,6 +165,7 @@ module tb_regs #(
         if ((run_len > 0 && run_left == 0) || end_now || end_by_abort) begin
           seq_run_end <= 1'b1;
           seq_run_aborted <= end_aborted | end_by_abort;
+          seq_run_stopped <= end_stopped & !end_aborted & !end_by_abort;
           seq_abort_cause <= end_by_abort ? CAUSE_SOFTWARE : end_aborted ? end_cause : CAUSE_NONE;
           abort_left = -1;
         end
@@ -170,6 +176,9 @@ module tb_regs #(
           $fatal(1, "start while busy");
         end
         seq_run_busy <= 1'b1;
+        seq_run_aborted <= 1'b0;
+        seq_run_stopped <= 1'b0;
+        seq_abort_cause <= CAUSE_NONE;
         run_left = run_len;
       end
     end
@@ -321,7 +330,7 @@ module tb_regs #(
   // ---------------------------------------------------------------------------
   // Register model written from the specification's register map
   // ---------------------------------------------------------------------------
-  localparam int NUM_REGS = 32;
+  localparam int NUM_REGS = 36;
   logic [7:0] reg_offsets[NUM_REGS];
   initial begin
     reg_offsets = '{
@@ -339,6 +348,7 @@ module tb_regs #(
         8'h30,
         8'h34,
         8'h38,
+        8'h3C,
         8'h40,
         8'h44,
         8'h48,
@@ -353,10 +363,13 @@ module tb_regs #(
         8'h70,
         8'h74,
         8'h78,
+        8'h7C,
         8'h80,
         8'h84,
         8'h88,
-        8'h8C
+        8'h8C,
+        8'h90,
+        8'h94
     };
   end
 
@@ -372,10 +385,11 @@ module tb_regs #(
       REG_PAT_BASE: return 32'hFFFF_FFFC;
       REG_PAT_COUNT: return 32'hFFFF;
       REG_SHIFT_BEATS: return 32'hFFF;
-      REG_RUN_MODE: return 32'h1;
+      REG_RUN_MODE: return 32'h3;
       REG_TILE_MASK0: return TILE_BITS[31:0];
       REG_TILE_MASK1: return TILE_BITS[63:32];
       REG_FETCH_TIMEOUT: return 32'hFFFF;
+      REG_FAIL_SKIP: return 32'hFFFF;
       REG_DIAG_INDEX: return 32'h3F;
       REG_SER_CMD: return 32'h000F_1F1F;
       REG_SER_DIN: return 32'hFFFF_FFFF;
@@ -390,6 +404,7 @@ module tb_regs #(
   bit model_done = 1'b0;
   bit model_run_end = 1'b0;
   bit model_aborted = 1'b0;
+  bit model_stopped = 1'b0;
   logic [1:0] model_cause = 2'd0;
 
   task automatic model_reset();
@@ -400,6 +415,7 @@ module tb_regs #(
     model_done = 1'b0;
     model_run_end = 1'b0;
     model_aborted = 1'b0;
+    model_stopped = 1'b0;
     model_cause = 2'd0;
   endtask
 
@@ -436,6 +452,10 @@ module tb_regs #(
     return {ctx.fail_count, ctx.fail_union, ctx.first_mask};
   endfunction
 
+  function automatic logic [31:0] ctx2_word(input ctx_t ctx);
+    return {31'h0, ctx.first_valid};
+  endfunction
+
   function automatic logic [31:0] expected_value(input logic [7:0] adr);
     logic [31:0] value;
     ctx_t ctx;
@@ -453,6 +473,7 @@ module tb_regs #(
         value[STATUS_CAUSE_LSB+:2] = model_cause;
         value[STATUS_ANY_FAIL] = |fail_map;
         value[STATUS_WSC_EXT] = shadow[REG_WSC_SEL][0];
+        value[STATUS_STOPPED] = model_stopped;
       end
       REG_ERROR: value = 32'(model_error);
       REG_IRQ_STATUS: value = {30'h0, |model_error, model_done};
@@ -464,6 +485,8 @@ module tb_regs #(
       REG_DONE_MAP1: value = map_word(done_map, 1);
       REG_ACTIVE_MAP0: value = map_word(active_map, 0);
       REG_ACTIVE_MAP1: value = map_word(active_map, 1);
+      REG_STOP_MAP0: value = map_word(stop_map, 0);
+      REG_STOP_MAP1: value = map_word(stop_map, 1);
       REG_RUN_CYCLES: value = seq_run_cycles;
       REG_STALL_CYCLES: value = seq_stall_cycles;
       REG_FAIL_ADDR: value = fetch_fail_addr;
@@ -479,6 +502,7 @@ module tb_regs #(
         value[15:8]  = ctx.fail_union;
         value[31:16] = ctx.fail_count;
       end
+      REG_DIAG_CTX2: if (!seq_run_busy) value[0] = ctx.first_valid;
       REG_SER_DOUT: value = ser_dout;
       default: value = shadow[adr] & rw_mask(adr);
     endcase
@@ -504,8 +528,12 @@ module tb_regs #(
       fail_now($sformatf("%s: regs_cfg_o.pat_count 0x%04h", when, regs_cfg.pat_count));
     if (regs_cfg.shift_beats !== shadow[REG_SHIFT_BEATS][11:0])
       fail_now($sformatf("%s: regs_cfg_o.shift_beats 0x%03h", when, regs_cfg.shift_beats));
-    if (regs_cfg.outward !== shadow[REG_RUN_MODE][0])
+    if (regs_cfg.outward !== shadow[REG_RUN_MODE][RUN_MODE_OUTWARD])
       fail_now($sformatf("%s: regs_cfg_o.outward %b", when, regs_cfg.outward));
+    if (regs_cfg.stop_on_fail !== shadow[REG_RUN_MODE][RUN_MODE_STOP_ON_FAIL])
+      fail_now($sformatf("%s: regs_cfg_o.stop_on_fail %b", when, regs_cfg.stop_on_fail));
+    if (regs_cfg.fail_skip !== shadow[REG_FAIL_SKIP][15:0])
+      fail_now($sformatf("%s: regs_cfg_o.fail_skip 0x%04h", when, regs_cfg.fail_skip));
     if (regs_cfg.fetch_timeout !== shadow[REG_FETCH_TIMEOUT][15:0])
       fail_now($sformatf("%s: regs_cfg_o.fetch_timeout 0x%04h", when, regs_cfg.fetch_timeout));
     if (regs_cfg.tile_mask[N_TILES-1:0] !==
@@ -562,6 +590,7 @@ module tb_regs #(
                ));
     model_run_end = 1'b0;
     model_aborted = 1'b0;
+    model_stopped = 1'b0;
     model_cause   = 2'd0;
   endtask
 
@@ -592,8 +621,18 @@ module tb_regs #(
     clocks(1);
     model_run_end = 1'b1;
     model_aborted = aborted;
+    model_stopped = 1'b0;
     model_cause = aborted ? cause : CAUSE_NONE;
     model_done = 1'b1;
+  endtask
+
+  // A run that ends stopped on a fail: RUN_END and STOPPED, not aborted, no
+  // cause, DONE interrupt status as for a normal end.
+  task automatic end_run_stopped();
+    end_stopped = 1'b1;
+    end_run(1'b0, CAUSE_NONE);
+    end_stopped   = 1'b0;
+    model_stopped = 1'b1;
   endtask
 
   task automatic program_good_config();
@@ -607,8 +646,9 @@ module tb_regs #(
   // presented in the clock after it (a pipelined host reading at once). Reads
   // accepted up to the end edge see a busy run (0); the clock after the end
   // edge is stalled; later reads see the context the run left.
+  // With with_ctx2 the burst reads DIAG_CTX0, 1 and 2 in turn.
   task automatic diag_end_trial(input int trial, input int lead, inout int cover_ctx0,
-                                inout int cover_ctx1);
+                                inout int cover_ctx1, input bit with_ctx2, inout int cover_ctx2);
     int tile, count_before, first_after;
     ctx_t post;
     longint end_edge, accept;
@@ -618,6 +658,8 @@ module tb_regs #(
     post = ctx_t'({$urandom, $urandom});
     post.fail = 1'b1;
     post.fail_count[0] = 1'b1;
+    // DIAG_CTX2 must read the context, not 0: first_valid set.
+    if (with_ctx2) post.first_valid = 1'b1;
     post_ctx_tile = tile;
     post_ctx = post;
     post_ctx_en = 1'b1;
@@ -628,9 +670,12 @@ module tb_regs #(
     legal_start($sformatf("diagnosis at the run end %0d: START", trial));
     for (int i = 0; i < 10; i++) begin
       u_host.burst_we[i] = 1'b0;
-      u_host.burst_adr[i] = ((i + trial / 6) % 2) ? REG_DIAG_CTX1 : REG_DIAG_CTX0;
+      if (with_ctx2)
+        u_host.burst_adr[i] = ((i + trial) % 3 == 0) ? REG_DIAG_CTX0 :
+            ((i + trial) % 3 == 1) ? REG_DIAG_CTX1 : REG_DIAG_CTX2;
+      else u_host.burst_adr[i] = ((i + trial / 6) % 2) ? REG_DIAG_CTX1 : REG_DIAG_CTX0;
       u_host.burst_wdata[i] = 32'h0;
-      u_host.burst_sel[i] = 4'hF;
+      u_host.burst_sel[i]   = 4'hF;
     end
     count_before = stall_count;
     fork
@@ -664,6 +709,8 @@ module tb_regs #(
       if (accept > end_edge && first_after < 0) first_after = i;
       if (u_host.burst_adr[i] == REG_DIAG_CTX0)
         exp = (accept <= end_edge) ? 32'h0 : ctx0_word(post);
+      else if (u_host.burst_adr[i] == REG_DIAG_CTX2)
+        exp = (accept <= end_edge) ? 32'h0 : ctx2_word(post);
       else exp = (accept <= end_edge) ? 32'h0 : ctx1_word(post);
       check32($sformatf(
               "diagnosis at the run end %0d: read %0d of 0x%02h accepted %0d edges after the end edge",
@@ -676,6 +723,7 @@ module tb_regs #(
     if (first_after > 0 && u_host.burst_accept_edge[first_after-1] <= end_edge) begin
       // Presented in the clock after the end edge.
       if (u_host.burst_adr[first_after] == REG_DIAG_CTX0) cover_ctx0++;
+      else if (u_host.burst_adr[first_after] == REG_DIAG_CTX2) cover_ctx2++;
       else cover_ctx1++;
     end
     checks++;
@@ -936,7 +984,21 @@ module tb_regs #(
     end
     check_cfg("after byte-enable writes");
 
+    // Every byte-enable pattern on FAIL_SKIP and RUN_MODE.
+    for (int i = 0; i < 32; i++) begin
+      logic [7:0] adr;
+      adr = i[0] ? REG_RUN_MODE : REG_FAIL_SKIP;
+      sel = 4'(i / 2);
+      wr_model(adr, $urandom, sel);
+      expect_rd(adr, shadow[adr] & rw_mask(adr), $sformatf("SEL 0x%h write", sel));
+    end
+    check_cfg("after byte-enable writes of FAIL_SKIP and RUN_MODE");
+
     // Sub-word addresses reach the word (bits 1:0 ignored).
+    expect_rd(8'h3E, shadow[REG_FAIL_SKIP] & rw_mask(REG_FAIL_SKIP), "FAIL_SKIP at 0x3E");
+    expect_rd(8'h2F, shadow[REG_RUN_MODE] & rw_mask(REG_RUN_MODE), "RUN_MODE at 0x2F");
+    expect_rd(8'h7D, expected_value(REG_DIAG_CTX2), "DIAG_CTX2 at 0x7D");
+    expect_rd(8'h93, expected_value(REG_STOP_MAP0), "STOP_MAP0 at 0x93");
     expect_rd(8'h01, ID_VALUE, "ID at byte address 1");
     expect_rd(8'h03, ID_VALUE, "ID at byte address 3");
     expect_rd(8'h26, shadow[REG_PAT_COUNT] & rw_mask(REG_PAT_COUNT), "PAT_COUNT at 0x26");
@@ -982,7 +1044,7 @@ module tb_regs #(
     // Mixed writes and reads back to back, with unmapped offsets among them.
     for (int i = 0; i < 8; i++) begin
       u_host.burst_we[2*i] = 1'b1;
-      u_host.burst_adr[2*i] = (i == 3) ? 8'h3C : REG_PAT_BASE;
+      u_host.burst_adr[2*i] = (i == 3) ? 8'h1C : REG_PAT_BASE;
       u_host.burst_wdata[2*i] = 32'h1000_0000 * i + 32'h44;
       u_host.burst_sel[2*i] = 4'hF;
       u_host.burst_we[2*i+1] = 1'b0;
@@ -1065,6 +1127,7 @@ module tb_regs #(
       fail_map <= (i == 3) ? '0 : N_TILES'({$urandom, $urandom});
       abort_map <= N_TILES'({$urandom, $urandom});
       done_map <= N_TILES'({$urandom, $urandom});
+      stop_map <= N_TILES'({$urandom, $urandom});
       seq_run_cycles <= $urandom;
       seq_stall_cycles <= $urandom;
       fetch_fail_addr <= $urandom;
@@ -1137,8 +1200,9 @@ module tb_regs #(
     clocks(2);
     if (start_count != count_before) fail_now("START written without byte 0 started a run");
     wr_model(REG_SHIFT_BEATS, 32'd9, 4'hF);
-    wr_model(REG_RUN_MODE, 32'h1, 4'hF);
+    wr_model(REG_RUN_MODE, 32'h3, 4'hF);
     wr_model(REG_FETCH_TIMEOUT, 32'h1234, 4'hF);
+    wr_model(REG_FAIL_SKIP, 32'hFFFF_BEEF, 4'hF);
     if (N_TILES > 32) begin
       wr_model(REG_TILE_MASK0, 32'h0, 4'hF);
       wr_model(REG_TILE_MASK1, 32'h1 << (N_TILES - 33), 4'hF);
@@ -1148,6 +1212,7 @@ module tb_regs #(
     checks++;
     if (cfg_at_start.pat_count !== 16'd7 || cfg_at_start.shift_beats !== 12'd9 ||
         cfg_at_start.outward !== 1'b1 || cfg_at_start.fetch_timeout !== 16'h1234 ||
+        cfg_at_start.stop_on_fail !== 1'b1 || cfg_at_start.fail_skip !== 16'hBEEF ||
         cfg_at_start.tile_mask[N_TILES-1:0] !==
         N_TILES'({shadow[REG_TILE_MASK1], shadow[REG_TILE_MASK0]}))
       fail_now("regs_cfg_o during the start pulse");
@@ -1211,6 +1276,7 @@ module tb_regs #(
     model_error[ERR_START_BUSY] = 1'b1;
     model_run_end = 1'b0;
     model_aborted = 1'b0;
+    model_stopped = 1'b0;
     model_cause = 2'd0;
     expect_rd(REG_ERROR, 32'(model_error), "second back-to-back START refused");
     w1c(REG_ERROR, 32'hFF, 4'hF);
@@ -1344,17 +1410,24 @@ module tb_regs #(
     //     after the end edge, so a read pipelined right behind the end gets
     //     the context the run left, never the pipeline's read.
     begin
-      int cover_ctx0, cover_ctx1;
+      int cover_ctx0, cover_ctx1, cover_ctx2;
       cover_ctx0 = 0;
       cover_ctx1 = 0;
+      cover_ctx2 = 0;
       for (int trial = 0; trial < 12; trial++)
-      diag_end_trial(trial, trial % 6, cover_ctx0, cover_ctx1);
+      diag_end_trial(trial, trial % 6, cover_ctx0, cover_ctx1, 1'b0, cover_ctx2);
       if (cover_ctx0 == 0 || cover_ctx1 == 0)
         fail_now($sformatf(
                  "diagnosis at the run end: DIAG_CTX0 %0d and DIAG_CTX1 %0d times right after the end edge",
                  cover_ctx0,
                  cover_ctx1
                  ));
+      // DIAG_CTX2 among them, the request right after the end edge in every
+      // position of the three.
+      for (int trial = 0; trial < 6; trial++)
+      diag_end_trial(12 + trial, trial, cover_ctx0, cover_ctx1, 1'b1, cover_ctx2);
+      if (cover_ctx2 == 0)
+        fail_now("diagnosis at the run end: DIAG_CTX2 never read right after the end edge");
       check_all_regs("after the diagnosis reads at the run end");
     end
 
@@ -1391,7 +1464,73 @@ module tb_regs #(
       check_irq("after the soft reset trials");
     end
 
-    // 15. Pin reset in operation returns every register to its reset value.
+    // 15. A run that ends stopped on a fail: STATUS.STOPPED with RUN_END,
+    //     ABORTED and ABORT_CAUSE 0, no error bit, IRQ_STATUS.DONE and irq_o
+    //     as for a normal end; the stop map live; STOPPED kept by a refused
+    //     START and cleared by a legal one; FAIL_SKIP and RUN_MODE written
+    //     during the run are live on regs_cfg_o and reach the next START.
+    begin
+      logic [31:0] exp_status;
+      w1c(REG_IRQ_STATUS, 32'h1, 4'hF);
+      wr_model(REG_IRQ_EN, 32'h1, 4'hF);
+      program_good_config();
+      wr_model(REG_RUN_MODE, 32'h2, 4'hF);
+      wr_model(REG_FAIL_SKIP, 32'h5, 4'hF);
+      run_len = 0;
+      legal_start("START of a run that stops");
+      checks++;
+      if (cfg_at_start.stop_on_fail !== 1'b1 || cfg_at_start.outward !== 1'b0 ||
+          cfg_at_start.fail_skip !== 16'h5)
+        fail_now("stop run: regs_cfg_o during the start pulse");
+      wr_model(REG_FAIL_SKIP, 32'h0001_1234, 4'hF);
+      wr_model(REG_RUN_MODE, 32'h1, 4'hF);
+      check_cfg("stop run: configuration written while busy");
+      @(posedge clk);
+      stop_map   <= N_TILES'(32'h0000_0005);
+      fail_map   <= N_TILES'(32'h0000_0004);
+      active_map <= N_TILES'(32'h0000_0005);
+      clocks(2);
+      check_all_regs("stop run busy");
+      check_irq("stop run busy");
+      end_run_stopped();
+      check_all_regs("after a stopped run");
+      check_irq("after a stopped run");
+      exp_status = 32'h0;
+      exp_status[STATUS_RUN_END] = 1'b1;
+      exp_status[STATUS_STOPPED] = 1'b1;
+      exp_status[STATUS_ANY_FAIL] = 1'b1;
+      expect_rd(REG_STATUS, exp_status, "STATUS after a stopped run");
+      expect_rd(REG_ERROR, 32'h0, "ERROR after a stopped run");
+      expect_rd(REG_IRQ_STATUS, 32'h1, "IRQ_STATUS after a stopped run");
+      wr_model(REG_PAT_COUNT, 32'h0, 4'hF);
+      refused_start("START with PAT_COUNT 0 after a stopped run", ERR_START_CONFIG);
+      expect_rd(REG_STATUS, exp_status, "STATUS of the stopped run kept by a refused START");
+      wr_model(REG_PAT_COUNT, 32'd2, 4'hF);
+      legal_start("START after a stopped run");
+      checks++;
+      if (cfg_at_start.stop_on_fail !== 1'b0 || cfg_at_start.outward !== 1'b1 ||
+          cfg_at_start.fail_skip !== 16'h1234)
+        fail_now("START after a stopped run: configuration written during that run not taken");
+      check_all_regs("STOPPED cleared by START");
+      // Stopped, then aborted: STOPPED gone, ABORTED with its cause.
+      end_run(1'b1, CAUSE_FETCH);
+      check_all_regs("aborted run after a stopped one");
+      wr_model(REG_RUN_MODE, 32'h3, 4'hF);
+      legal_start("START of a second run that stops");
+      end_run_stopped();
+      check_all_regs("stopped run after an aborted one");
+      legal_start("START of a run that completes");
+      end_run(1'b0, CAUSE_NONE);
+      check_all_regs("completed run after a stopped one");
+      check_irq("completed run after a stopped one");
+      @(posedge clk);
+      stop_map   <= '0;
+      fail_map   <= '0;
+      active_map <= '0;
+      clocks(2);
+    end
+
+    // 16. Pin reset in operation returns every register to its reset value.
     for (int i = 0; i < NUM_REGS; i++) begin
       if (rw_mask(
               reg_offsets[i]
@@ -1408,6 +1547,7 @@ module tb_regs #(
     fail_map <= '0;
     abort_map <= '0;
     done_map <= '0;
+    stop_map <= '0;
     seq_run_cycles <= 32'h0;
     seq_stall_cycles <= 32'h0;
     fetch_fail_addr <= 32'h0;
