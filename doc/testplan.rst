@@ -22,3 +22,5 @@ the top-level tests, then those of each companion block.
 .. include:: tp_top.rst
 
 .. include:: tp_tap.rst
+
+.. include:: tp_prpg.rst

@@ -1,0 +1,729 @@
+// Chip-level testbench of herd_tam_prpg: engine, the PRPG in series on the TAM's
+// forward path, N_TILES wrappers around behavioural tiles, TAM flops, pattern
+// memory and a host per control slave. It runs the model's command stream from
+// +rundir and checks the wrappers' WPI and WPC every clock: the model's slot in
+// a PRPG run, else the engine's TAM delayed by the forward flops.
+module herd_tam_prpg_chip_tb
+  import herd_tam_pkg::*;
+#(
+    parameter int N_TILES     = 16,
+    parameter int TAM_W       = 8,
+    parameter int CHAIN_LEN   = 256,
+    // Counts the PRPG's stage and every other TAM flop (TAM_SPLIT below).
+    parameter int TAM_LATENCY = 1,
+    parameter int PRPG_W      = 32,
+    parameter int TRACE_WORDS = 65536
+);
+
+  localparam int IN_W = 8;
+  localparam int OUT_W = 8;
+  localparam int MaxCells = 512;
+  localparam int MemWords = 8192;
+  localparam int ScriptCmds = 4096;
+  localparam int MaxSnapshots = 4;
+  localparam int MaxErrors = 30;
+  localparam int History = 8;
+  localparam logic [7:0] CtrlAdr = 8'h08;
+  localparam longint WatchdogEdges = 64'd10_000_000;
+  localparam logic [IN_W-1:0] InExclude = IN_W'(1) << (IN_W - 1);
+  localparam logic [OUT_W-1:0] OutExclude = OUT_W'(1) << (OUT_W - 1);
+  localparam logic [IN_W-1:0] InSafe = IN_W'(32'h5A5A_A5A5);
+  localparam logic [OUT_W-1:0] OutSafe = OUT_W'(32'h3C3C_C3C3);
+
+  // Script commands, numbered as in model/herd_tam_prpg_model.py.
+  typedef enum int {
+    C_END       = 0,
+    C_CONFIG    = 1,
+    C_CHAIN     = 2,
+    C_SPLIT     = 3,
+    C_EWR       = 4,
+    C_ERD       = 5,
+    C_PWR       = 6,
+    C_PRD       = 7,
+    C_EWAITIDLE = 8,
+    C_EARM      = 9,
+    C_EWAITIRQ  = 10,
+    C_ERUNTIME  = 11,
+    C_PARM      = 12,
+    C_PWAITEND  = 13,
+    C_PRUNTIME  = 14,
+    C_DIAGCHK   = 15,
+    C_CELLCHK   = 16,
+    C_PRINT     = 17,
+    C_WAIT      = 18,
+    C_EBUSY     = 19,
+    C_NOPRPG    = 20
+  } cmd_e;
+
+  // ---------------------------------------------------------------------------
+  // Chip nets
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  logic ectl_cyc;
+  logic ectl_stb;
+  logic ectl_we;
+  logic ectl_ack;
+  logic ectl_err;
+  logic ectl_stall;
+  logic [7:0] ectl_adr;
+  logic [31:0] ectl_dat_w;
+  logic [31:0] ectl_dat_r;
+  logic [3:0] ectl_sel;
+
+  logic pctl_cyc;
+  logic pctl_stb;
+  logic pctl_we;
+  logic pctl_ack;
+  logic pctl_err;
+  logic pctl_stall;
+  logic [7:0] pctl_adr;
+  logic [31:0] pctl_dat_w;
+  logic [31:0] pctl_dat_r;
+  logic [3:0] pctl_sel;
+
+  logic pat_cyc;
+  logic pat_stb;
+  logic pat_we;
+  logic pat_ack;
+  logic pat_err;
+  logic pat_stall;
+  logic [31:0] pat_adr;
+  logic [31:0] pat_dat_w;
+  logic [31:0] pat_dat_r;
+  logic [3:0] pat_sel;
+
+  logic [TAM_W-1:0] eng_wpi;
+  wpc_t [N_TILES-1:0] eng_wpc;
+  logic [3*N_TILES-1:0] eng_wpc_bits;
+  logic [TAM_W-1:0] prpg_in_wpi;
+  logic [3*N_TILES-1:0] prpg_in_wpc;
+  logic [TAM_W-1:0] prpg_wpi;
+  wpc_t [N_TILES-1:0] prpg_wpc;
+  logic [3*N_TILES-1:0] prpg_wpc_bits;
+  logic [TAM_W-1:0] tile_wpi;
+  logic [3*N_TILES-1:0] tile_wpc_bits;
+  wpc_t [N_TILES-1:0] tile_wpc;
+  logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
+  logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
+  logic prpg_busy;
+  logic prpg_irq;
+  logic eng_irq;
+  logic eng_busy_flag;
+  bit eng_busy_on = 1'b0;
+  bit eng_busy_enable = 1'b0;
+
+  wsc_t eng_wsc;
+  wsc_t ext_wsc_idle;
+  logic eng_wsi;
+  logic eng_wso;
+  logic ext_wso;
+  logic [N_TILES:0] serial_chain;
+
+  logic [N_TILES-1:0][IN_W-1:0] chip_in;
+  logic [N_TILES-1:0][IN_W-1:0] core_in;
+  logic [N_TILES-1:0][OUT_W-1:0] chip_out;
+  logic [N_TILES-1:0][OUT_W-1:0] core_out;
+  logic [N_TILES-1:0] core_clk_en;
+  logic [N_TILES-1:0] core_scan_en;
+  logic [N_TILES-1:0][TAM_W-1:0] core_scan_in;
+  logic [N_TILES-1:0][TAM_W-1:0] core_scan_out;
+  logic [TAM_W-1:0][15:0] chain_len;
+  logic [MaxCells-1:0] no_fault;
+  logic [1:0] tam_pre;
+  logic [1:0] tam_post;
+  logic [1:0] tam_ret;
+  logic [N_TILES-1:0][MaxCells-1:0] tile_cells;
+
+  assign eng_wpc_bits = eng_wpc;
+  assign prpg_wpc_bits = prpg_wpc;
+  assign tile_wpc = tile_wpc_bits;
+  assign no_fault = '0;
+  assign ext_wsc_idle = WSC_IDLE;
+
+  // Clock and reset start from declared values, not random ones: the first
+  // clock edge is the rising one at time 5, after reset fell at time 1.
+  initial forever #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // The chip
+  // ---------------------------------------------------------------------------
+  herd_tam_engine #(
+      .N_TILES    (N_TILES),
+      .TAM_W      (TAM_W),
+      .CHAIN_LEN  (CHAIN_LEN),
+      .TAM_LATENCY(TAM_LATENCY)
+  ) u_engine (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_cyc_i  (ectl_cyc),
+      .ctl_stb_i  (ectl_stb),
+      .ctl_we_i   (ectl_we),
+      .ctl_adr_i  (ectl_adr),
+      .ctl_dat_i  (ectl_dat_w),
+      .ctl_sel_i  (ectl_sel),
+      .ctl_dat_o  (ectl_dat_r),
+      .ctl_ack_o  (ectl_ack),
+      .ctl_err_o  (ectl_err),
+      .ctl_stall_o(ectl_stall),
+      .pat_cyc_o  (pat_cyc),
+      .pat_stb_o  (pat_stb),
+      .pat_we_o   (pat_we),
+      .pat_adr_o  (pat_adr),
+      .pat_sel_o  (pat_sel),
+      .pat_dat_o  (pat_dat_w),
+      .pat_dat_i  (pat_dat_r),
+      .pat_ack_i  (pat_ack),
+      .pat_err_i  (pat_err),
+      .pat_stall_i(pat_stall),
+      .wpi_o      (eng_wpi),
+      .wpc_o      (eng_wpc),
+      .wpo_i      (eng_wpo),
+      .wsc_o      (eng_wsc),
+      .wsi_o      (eng_wsi),
+      .wso_i      (eng_wso),
+      .ext_wsc_i  (ext_wsc_idle),
+      .ext_wsi_i  (1'b0),
+      .ext_wso_o  (ext_wso),
+      .irq_o      (eng_irq)
+  );
+
+  tam_pipe #(
+      .WIDTH(TAM_W + 3 * N_TILES)
+  ) u_tam_pre (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_pre),
+      .data_i ({eng_wpi, eng_wpc_bits}),
+      .data_o ({prpg_in_wpi, prpg_in_wpc})
+  );
+
+  herd_tam_prpg #(
+      .N_TILES  (N_TILES),
+      .TAM_W    (TAM_W),
+      .CHAIN_LEN(CHAIN_LEN),
+      .PRPG_W   (PRPG_W)
+  ) u_prpg (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_cyc_i  (pctl_cyc),
+      .ctl_stb_i  (pctl_stb),
+      .ctl_we_i   (pctl_we),
+      .ctl_adr_i  (pctl_adr),
+      .ctl_dat_i  (pctl_dat_w),
+      .ctl_sel_i  (pctl_sel),
+      .ctl_dat_o  (pctl_dat_r),
+      .ctl_ack_o  (pctl_ack),
+      .ctl_err_o  (pctl_err),
+      .ctl_stall_o(pctl_stall),
+      .eng_wpi_i  (prpg_in_wpi),
+      .eng_wpc_i  (prpg_in_wpc),
+      .eng_busy_i (eng_busy_flag),
+      .wpi_o      (prpg_wpi),
+      .wpc_o      (prpg_wpc),
+      .run_busy_o (prpg_busy),
+      .irq_o      (prpg_irq)
+  );
+
+  tam_pipe #(
+      .WIDTH(TAM_W + 3 * N_TILES)
+  ) u_tam_post (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_post),
+      .data_i ({prpg_wpi, prpg_wpc_bits}),
+      .data_o ({tile_wpi, tile_wpc_bits})
+  );
+
+  tam_pipe #(
+      .WIDTH(TAM_W * N_TILES)
+  ) u_tam_return (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_ret),
+      .data_i (tile_wpo),
+      .data_o (eng_wpo)
+  );
+
+  wb_host u_ehost (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_o  (ectl_cyc),
+      .stb_o  (ectl_stb),
+      .we_o   (ectl_we),
+      .adr_o  (ectl_adr),
+      .dat_o  (ectl_dat_w),
+      .sel_o  (ectl_sel),
+      .dat_i  (ectl_dat_r),
+      .ack_i  (ectl_ack),
+      .err_i  (ectl_err),
+      .stall_i(ectl_stall)
+  );
+
+  wb_host u_phost (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_o  (pctl_cyc),
+      .stb_o  (pctl_stb),
+      .we_o   (pctl_we),
+      .adr_o  (pctl_adr),
+      .dat_o  (pctl_dat_w),
+      .sel_o  (pctl_sel),
+      .dat_i  (pctl_dat_r),
+      .ack_i  (pctl_ack),
+      .err_i  (pctl_err),
+      .stall_i(pctl_stall)
+  );
+
+  wb_pattern_mem #(
+      .WORDS(MemWords)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_i  (pat_cyc),
+      .stb_i  (pat_stb),
+      .we_i   (pat_we),
+      .adr_i  (pat_adr),
+      .sel_i  (pat_sel),
+      .dat_i  (pat_dat_w),
+      .dat_o  (pat_dat_r),
+      .ack_o  (pat_ack),
+      .err_o  (pat_err),
+      .stall_o(pat_stall)
+  );
+
+  assign serial_chain[0] = eng_wsi;
+  assign eng_wso = serial_chain[N_TILES];
+
+  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_tile
+    herd_tam_wrapper #(
+        .TAM_W      (TAM_W),
+        .IN_W       (IN_W),
+        .OUT_W      (OUT_W),
+        .IN_EXCLUDE (InExclude),
+        .OUT_EXCLUDE(OutExclude),
+        .IN_SAFE    (InSafe),
+        .OUT_SAFE   (OutSafe)
+    ) u_wrapper (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .wsc_i             (eng_wsc),
+        .wsi_i             (serial_chain[tile]),
+        .wso_o             (serial_chain[tile+1]),
+        .wpc_i             (tile_wpc[tile]),
+        .wpi_i             (tile_wpi),
+        .wpo_o             (tile_wpo[tile]),
+        .chip_wrp_func_i   (chip_in[tile]),
+        .wrp_chip_func_o   (chip_out[tile]),
+        .wrp_core_func_o   (core_in[tile]),
+        .core_wrp_func_i   (core_out[tile]),
+        .wrp_core_clk_en_o (core_clk_en[tile]),
+        .wrp_core_scan_en_o(core_scan_en[tile]),
+        .wrp_core_scan_o   (core_scan_in[tile]),
+        .core_wrp_scan_i   (core_scan_out[tile])
+    );
+
+    tile_model #(
+        .IN_W     (IN_W),
+        .OUT_W    (OUT_W),
+        .TAM_W    (TAM_W),
+        .MAX_CELLS(MaxCells)
+    ) u_tile (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .core_func_i    (core_in[tile]),
+        .core_func_o    (core_out[tile]),
+        .clk_en_i       (core_clk_en[tile]),
+        .scan_en_i      (core_scan_en[tile]),
+        .scan_i         (core_scan_in[tile]),
+        .scan_o         (core_scan_out[tile]),
+        .chain_len_i    (chain_len),
+        .flt_cell_sa0_i (no_fault),
+        .flt_cell_sa1_i (no_fault),
+        .flt_logic_sa0_i(no_fault),
+        .flt_logic_sa1_i(no_fault),
+        .flt_out_sa0_i  (no_fault[OUT_W-2:0]),
+        .flt_out_sa1_i  (no_fault[OUT_W-2:0]),
+        .flt_in_sa0_i   (no_fault[IN_W-2:0]),
+        .flt_in_sa1_i   (no_fault[IN_W-2:0])
+    );
+
+    // The testbench's own tile model: its core scan cells, read for the
+    // end-state check.
+    assign tile_cells[tile] = u_tile.state_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors, at the falling edge: values settled after the rising edge
+  // ---------------------------------------------------------------------------
+  longint edge_count = 0;
+  int errors = 0;
+  int cmd_index = 0;
+  longint release_edge = 0;
+  logic [TAM_W-1:0] hist_wpi[History];
+  logic [3*N_TILES-1:0] hist_wpc[History];
+  int fwd_delay = 1;
+  // PRPG run
+  bit parmed = 1'b0;
+  bit prun_active = 1'b0;
+  bit prun_done = 1'b0;
+  longint prun_e0 = 0;
+  longint prun_end_edge = 0;
+  int parm_base = 0;
+  int parm_count = 0;
+  int own_checked = 0;
+  int fwd_checked = 0;
+  int fwd_strobes = 0;
+  // Engine run
+  bit earmed = 1'b0;
+  longint erun_e0 = 0;
+  longint eirq_rise_edge = 0;
+  logic eirq_prev = 1'b0;
+  logic [31:0] trace[TRACE_WORDS];
+
+  task automatic error(input string what);
+    errors++;
+    if (errors <= MaxErrors) $display("TEST FAILED: cmd %0d: %s", cmd_index, what);
+  endtask
+
+  always @(posedge clk) edge_count = edge_count + 1;
+
+  // eng_busy_i: high from the engine's START accept to its end edge (the rise
+  // of its DONE interrupt), as the PRPG chapter's hand-over asks.
+  assign eng_busy_flag = eng_busy_enable & eng_busy_on;
+
+  always @(negedge clk) begin : monitor
+    if (edge_count > WatchdogEdges) begin
+      $display("TEST FAILED: watchdog after %0d clocks (cmd %0d)", edge_count, cmd_index);
+      $fatal(1, "watchdog");
+    end
+    if (rst_n === 1'b1) begin
+      // Engine START and end.
+      if (ectl_cyc && ectl_stb && !ectl_stall && ectl_we && ectl_adr[7:2] == CtrlAdr[7:2] &&
+          ectl_sel[0] && ectl_dat_w[CTRL_START]) begin
+        if (earmed) begin
+          earmed  = 1'b0;
+          erun_e0 = edge_count + 1;
+        end
+        eng_busy_on = 1'b1;
+      end
+      if (eng_irq === 1'b1 && eirq_prev !== 1'b1) begin
+        eirq_rise_edge = edge_count;
+        eng_busy_on = 1'b0;
+      end
+      // PRPG START.
+      if (parmed && pctl_cyc && pctl_stb && !pctl_stall && pctl_we &&
+          pctl_adr[7:2] == CtrlAdr[7:2] && pctl_sel[0] && pctl_dat_w[0] && !pctl_dat_w[1]) begin
+        parmed = 1'b0;
+        prun_active = 1'b1;
+        prun_done = 1'b0;
+        prun_e0 = edge_count + 1;
+      end
+      if (edge_count > release_edge + History + 2) begin
+        bit own;
+        bit busy_expected;
+        int post;
+        post = int'(tam_post);
+        own = prun_active && edge_count >= prun_e0 + 2 + post &&
+            edge_count <= prun_e0 + 1 + parm_count + post;
+        busy_expected = prun_active && edge_count >= prun_e0 &&
+            edge_count <= prun_e0 + 1 + parm_count;
+        if (own) begin
+          logic [31:0] word;
+          logic [3*N_TILES-1:0] wpc_expected;
+          int slot;
+          int tile;
+          slot = int'(edge_count - prun_e0 - 2 - post);
+          word = trace[parm_base+slot];
+          tile = int'(word[13:8]);
+          wpc_expected = '0;
+          if (word[15:14] == 2'd1) wpc_expected[3*tile+2] = 1'b1;
+          if (word[15:14] == 2'd2) wpc_expected[3*tile+1] = 1'b1;
+          own_checked++;
+          if (tile_wpc_bits !== wpc_expected || tile_wpi !== word[TAM_W-1:0])
+            error($sformatf(
+                  "wrapper pins, PRPG slot %0d (tile %0d, beat j %0d): wpc 0x%0h wpi 0x%0h, model 0x%0h 0x%0h",
+                  slot,
+                  tile,
+                  word[31:16],
+                  tile_wpc_bits,
+                  tile_wpi,
+                  wpc_expected,
+                  word[TAM_W-1:0]
+                  ));
+        end else begin
+          logic [TAM_W-1:0] want_wpi;
+          logic [3*N_TILES-1:0] want_wpc;
+          want_wpi = hist_wpi[(edge_count-fwd_delay)%History];
+          want_wpc = hist_wpc[(edge_count-fwd_delay)%History];
+          fwd_checked++;
+          if (want_wpc != '0) fwd_strobes++;
+          if (tile_wpc_bits !== want_wpc || tile_wpi !== want_wpi)
+            error($sformatf(
+                  "edge %0d: wrapper pins wpc 0x%0h wpi 0x%0h, engine TAM %0d clocks before 0x%0h 0x%0h",
+                  edge_count,
+                  tile_wpc_bits,
+                  tile_wpi,
+                  fwd_delay,
+                  want_wpc,
+                  want_wpi
+                  ));
+        end
+        if (prpg_busy !== busy_expected)
+          error($sformatf(
+                "edge %0d: PRPG run_busy_o %b, expected %b", edge_count, prpg_busy, busy_expected));
+        if (prun_active && !prun_done && edge_count > prun_e0 && prpg_busy === 1'b0) begin
+          prun_done = 1'b1;
+          prun_end_edge = edge_count;
+        end
+        if (prun_active && edge_count > prun_e0 + 1 + parm_count + post) prun_active = 1'b0;
+      end
+    end
+    eirq_prev = eng_irq;
+    hist_wpi[edge_count%History] = eng_wpi;
+    hist_wpc[edge_count%History] = eng_wpc_bits;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command interpreter
+  // ---------------------------------------------------------------------------
+  logic [31:0] script[5*ScriptCmds];
+  logic [MaxCells-1:0] cells_expected[MaxSnapshots*N_TILES];
+  string rundir;
+  int total_cells = 0;
+  int cells_ok = 0;
+
+  task automatic ewr(input logic [7:0] adr, input logic [31:0] data);
+    bit err;
+    u_ehost.write(adr, data, err);
+    if (err) error($sformatf("engine write 0x%02h got ERR", adr));
+  endtask
+
+  task automatic erd(input logic [7:0] adr, output logic [31:0] data);
+    bit err;
+    u_ehost.read(adr, data, err);
+    if (err) error($sformatf("engine read 0x%02h got ERR", adr));
+  endtask
+
+  task automatic pwr(input logic [7:0] adr, input logic [31:0] data);
+    bit err;
+    u_phost.write(adr, data, err);
+    if (err) error($sformatf("PRPG write 0x%02h got ERR", adr));
+  endtask
+
+  task automatic prd(input logic [7:0] adr, output logic [31:0] data);
+    bit err;
+    u_phost.read(adr, data, err);
+    if (err) error($sformatf("PRPG read 0x%02h got ERR", adr));
+  endtask
+
+  task automatic run_script();
+    cmd_e op;
+    logic [31:0] arg[4];
+    logic [31:0] data;
+    logic [31:0] data1;
+    bit found_end;
+    found_end = 1'b0;
+    for (cmd_index = 0; cmd_index < ScriptCmds; cmd_index++) begin
+      if ($isunknown(script[5*cmd_index])) begin
+        error("script ends without END");
+        break;
+      end
+      op = cmd_e'(script[5*cmd_index]);
+      for (int i = 0; i < 4; i++) arg[i] = script[5*cmd_index+1+i];
+      case (op)
+        C_END: begin
+          found_end = 1'b1;
+          break;
+        end
+        C_CONFIG: begin
+          if (arg[0] != N_TILES || arg[1] != TAM_W || arg[2] != CHAIN_LEN ||
+              arg[3][7:0] != TAM_LATENCY || arg[3][15:8] != PRPG_W) begin
+            $display("TEST FAILED: the script is for other parameters");
+            $fatal(1, "parameter mismatch");
+          end
+        end
+        C_CHAIN: begin
+          chain_len[arg[0]] = arg[1][15:0];
+          total_cells = 0;
+          for (int seg = 0; seg < TAM_W; seg++) total_cells += int'(chain_len[seg]);
+        end
+        C_SPLIT: begin
+          if (int'(arg[0]) + 1 + int'(arg[1]) + int'(arg[2]) != TAM_LATENCY) begin
+            $display("TEST FAILED: TAM flops do not add up to TAM_LATENCY");
+            $fatal(1, "TAM split");
+          end
+          tam_pre   = arg[0][1:0];
+          tam_post  = arg[1][1:0];
+          tam_ret   = arg[2][1:0];
+          fwd_delay = int'(arg[0]) + 1 + int'(arg[1]);
+        end
+        C_EWR:   ewr(arg[0][7:0], arg[1]);
+        C_ERD: begin
+          erd(arg[0][7:0], data);
+          if ((data & arg[2]) !== (arg[1] & arg[2]))
+            error($sformatf("engine read 0x%02h = 0x%08h, model 0x%08h", arg[0][7:0], data, arg[1]
+                  ));
+        end
+        C_PWR:   pwr(arg[0][7:0], arg[1]);
+        C_PRD: begin
+          prd(arg[0][7:0], data);
+          if ((data & arg[2]) !== (arg[1] & arg[2]))
+            error($sformatf("PRPG read 0x%02h = 0x%08h, model 0x%08h", arg[0][7:0], data, arg[1]));
+        end
+        C_EWAITIDLE: begin
+          int waited;
+          waited = 0;
+          do begin
+            erd(REG_STATUS, data);
+            waited += 3;
+          end while ((data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) && waited < int'(arg[0]));
+          if (data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) begin
+            $display("TEST FAILED: cmd %0d: engine still busy", cmd_index);
+            $fatal(1, "engine busy");
+          end
+        end
+        C_EARM:  earmed = 1'b1;
+        C_EWAITIRQ: begin
+          int waited;
+          waited = 0;
+          while (eng_irq !== 1'b1 && waited < int'(arg[0])) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (eng_irq !== 1'b1) begin
+            $display("TEST FAILED: cmd %0d: no engine interrupt", cmd_index);
+            $fatal(1, "engine run did not end");
+          end
+          @(posedge clk);
+        end
+        C_ERUNTIME: begin
+          longint measured;
+          erd(REG_RUN_CYCLES, data);
+          measured = eirq_rise_edge - erun_e0;
+          if (measured != longint'(arg[0]) || data != arg[0])
+            error($sformatf(
+                  "engine run time %0d clocks, RUN_CYCLES %0d, model %0d", measured, data, arg[0]));
+          $display(
+              "FIGURE: chip_engine_run_time_n%0d = %0d clocks through the PRPG stage (N_TILES x P x (L + 1) + N_TILES + TAM_LATENCY + 3 = %0d, TAM_LATENCY %0d counting the stage)",
+              N_TILES, measured, arg[0], TAM_LATENCY);
+        end
+        C_PARM: begin
+          parm_base = int'(arg[0]);
+          parm_count = int'(arg[1]);
+          parmed = 1'b1;
+          prun_done = 1'b0;
+        end
+        C_PWAITEND: begin
+          int waited;
+          waited = 0;
+          while (!prun_done && waited < int'(arg[0])) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (!prun_done) error("the PRPG run did not end");
+          repeat (int'(tam_post) + 2) @(negedge clk);
+        end
+        C_PRUNTIME: begin
+          longint measured;
+          measured = prun_end_edge - prun_e0;
+          if (!prun_done || measured != longint'(arg[0]))
+            error($sformatf("PRPG run time %0d clocks, model %0d", measured, arg[0]));
+          $display(
+              "FIGURE: chip_prpg_run_time_n%0d = %0d clocks (chapter N_TILES x P x (L + 1) + 2 = %0d)",
+              N_TILES, measured, arg[0]);
+        end
+        C_DIAGCHK: begin
+          ewr(REG_DIAG_INDEX, arg[0]);
+          erd(REG_DIAG_CTX0, data);
+          erd(REG_DIAG_CTX1, data1);
+          if (data !== arg[1] || data1 !== arg[2])
+            error($sformatf(
+                  "tile %0d engine context 0x%08h 0x%08h, model 0x%08h 0x%08h",
+                  arg[0],
+                  data,
+                  data1,
+                  arg[1],
+                  arg[2]
+                  ));
+        end
+        C_CELLCHK: begin
+          logic [MaxCells-1:0] used;
+          int matched;
+          used = (MaxCells'(1) << total_cells) - MaxCells'(1);
+          matched = 0;
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            if (((tile_cells[tile] ^ cells_expected[int'(arg[0])*N_TILES+tile]) & used) != '0 ||
+                $isunknown(
+                    tile_cells[tile] & used
+                ))
+              error($sformatf(
+                    "tile %0d: core scan cells differ from the model (snapshot %0d)", tile, arg[0]
+                    ));
+            else matched++;
+          end
+          cells_ok += matched;
+          $display(
+              "FIGURE: chip_prpg_end_state_%0d = %0d of %0d tiles' core scan cells equal to the model",
+              arg[0], matched, N_TILES);
+        end
+        C_PRINT: $display("cmd %0d: script step %0d at edge %0d", cmd_index, arg[0], edge_count);
+        C_WAIT:  repeat (int'(arg[0])) @(posedge clk);
+        C_EBUSY: eng_busy_enable = arg[0][0];
+        C_NOPRPG: begin
+          if (prpg_busy !== 1'b0 || prun_active) error("a PRPG run started");
+        end
+        default: error($sformatf("unknown command %0d", op));
+      endcase
+    end
+    if (!found_end) error("no END command");
+  endtask
+
+  initial begin
+    // Reset falls just after time 0, so that it acts on the random initial
+    // state before the first clock edge.
+    #1 rst_n = 1'b0;
+    tam_pre   = 2'd0;
+    tam_post  = 2'd0;
+    tam_ret   = 2'd0;
+    chain_len = '0;
+    for (int tile = 0; tile < N_TILES; tile++) chip_in[tile] = IN_W'(32'hC3 + 7 * tile);
+    if (!$value$plusargs("rundir=%s", rundir)) begin
+      $display("TEST FAILED: no +rundir");
+      $fatal(1, "no rundir");
+    end
+    for (int i = 0; i < 5 * ScriptCmds; i++) script[i] = 'x;
+    $readmemh({rundir, "/script.hex"}, script);
+    $readmemh({rundir, "/trace.hex"}, trace);
+    $readmemh({rundir, "/cells.hex"}, cells_expected);
+    if ($isunknown(script[0]) || $isunknown(trace[0]) || $isunknown(cells_expected[0])) begin
+      $display("TEST FAILED: script.hex, trace.hex or cells.hex missing in %s", rundir);
+      $fatal(1, "no input files");
+    end
+    u_mem.base = 32'h0;
+    u_mem.load({rundir, "/mem.hex"});
+    // The script's first commands set the chains and the TAM split before
+    // reset is released.
+    for (cmd_index = 0; cmd_index < 3 + TAM_W; cmd_index++) begin
+      if (script[5*cmd_index] == C_CHAIN) begin
+        chain_len[script[5*cmd_index+1]] = script[5*cmd_index+2][15:0];
+      end
+    end
+    repeat (4) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    release_edge = edge_count;
+    repeat (4) @(posedge clk);
+    run_script();
+    repeat (5) @(posedge clk);
+    $display(
+        "wrapper pins: %0d PRPG slots and %0d forwarded clocks (%0d with an engine strobe) checked",
+        own_checked, fwd_checked, fwd_strobes);
+    if (errors == 0 && own_checked > 0 && fwd_strobes > 0 && cells_ok > 0) $display("TEST PASSED");
+    else if (errors == 0) $display("TEST FAILED: nothing was checked");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
