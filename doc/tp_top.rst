@@ -54,7 +54,10 @@ Harness
   expected WIR updates; the chain position of every cascade input cell in a
   serial EXTEST scan and SER_DOUT against the fault-free ring; per-tile
   strobe counts of a stopped run; DIAG_CTX2; the fail walk's count of
-  recorded fails. The expected values and the fault list are in it;
+  recorded fails; STALL bursts of the pattern slave at edges counted from
+  E0; a write accepted at an exact edge from E0 (the testbench checks the
+  accept edge); STALL_CYCLES against an exact count. The expected values
+  and the fault list are in it;
   ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable
   copies.
 - Continuous checks: the excluded port passes straight through every clock
@@ -262,7 +265,14 @@ Tests
        starting no earlier than the clock after the end edge and at most 3
        clocks later, aborted with cause 3, FAIL_MAP 0, every tile in
        ABORT_MAP and none in DONE_MAP, every context 0, every wrapper
-       NORMAL; then a correct run
+       NORMAL; then a correct run. Last, STALL bursts after record 0 at
+       slave latency 2 (see Prefetch depth below): one run with four
+       bursts of 8 clocks (2 x ``N_TILES``) in pattern 1, starting 0, 1, 2
+       and 3 clocks after the clock in which a beat's record is popped: no
+       stall, run time exact, every burst held a presented request; one run
+       with a burst of 20 clocks (5 x ``N_TILES``): STALL_CYCLES > 0, run
+       time = formula + STALL_CYCLES; two faulty tiles in each, contexts and
+       maps exact
    * - ``top_corner_w3``
      - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
        (return)
@@ -277,8 +287,15 @@ Tests
        stages after the run, every context; then 18 runs with one cascade
        wire fault each (stuck-at-0, stuck-at-1, swapped in turn; pairs 0->1
        and 15->0 among them): the same checks against the model, and the
-       reported failure mapped back to a tile pair and wires; FIGURE
-       ``cascade_faults_located``, target all
+       reported failure mapped back to a tile pair and wires; then one run
+       with RUN_MODE.STOP_ON_FAIL and a stuck wire: it stops at the
+       receiving tile's first failing compare (slot k counted with
+       Lp = L + 2), run time ``N_TILES + k + 2 * TAM_LATENCY + 5``
+       (exact, and RUN_CYCLES), STATUS STOPPED, STOP_MAP = ACTIVE_MAP,
+       DONE_MAP 0, shift, update and capture strobes per tile up to the
+       stop, every tile's outputs equal to the update stages of the last
+       update beat it got, every context and DIAG_CTX2, and the fault still
+       located; FIGURE ``cascade_faults_located``, target all
    * - ``top_outward_w3``
      - ``N_TILES`` 4, ``TAM_W`` 3, ``CHAIN_LEN`` 50, ``TAM_LATENCY`` 1
        (forward), L = 5, 6 patterns
@@ -367,15 +384,26 @@ Tests
        maps exact (no false fail); one fault campaign run of 6 patterns
        with 40 faulty and 24 fault-free tiles, every context and map
        against the model (FIGURE ``campaign_run_located``, no target: a
-       fault the 6 patterns miss is not an error)
+       fault the 6 patterns miss is not an error); last, a run of 4
+       patterns at latency 62 with three STALL bursts of 160 clocks (2.5 x
+       ``N_TILES``) after record 0, two starting in the clock after a
+       beat's record is popped and one half a beat later: no stall, run
+       time exact, every burst held a presented request (see Prefetch
+       depth below)
    * - ``top_saturation``
      - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3, ``MEM_WORDS``
        73,728; 2,100 patterns (67,200 records)
-     - one inward run in which tile 1 (every core chain's tail and every
-       core output stuck at 0, so every unloaded bit reads 0) fails 66,386
-       compares and reads fail_count 0xFFFF, tile 2 (one fault) a count
-       below it, tiles 0 and 3 pass; contexts, maps and run time against the
-       model; FIGURE ``fail_count_tile1`` and ``fail_count_tile2``
+     - one inward run with FAIL_SKIP = 0xFFFF in which tile 1 (every core
+       chain's tail and every core output stuck at 0, so every unloaded bit
+       reads 0) fails 66,386 compares and reads fail_count 0xFFFF,
+       first_valid 1 and the first-fail fields of its 65,536th failing
+       compare (the first that sees the saturated count; the model checks
+       that no later one replaces it), tile 2 (one fault) a count below it,
+       first_valid 0 and zero first-fail fields with fail 1, tiles 0 and 3
+       pass; contexts with DIAG_CTX2, maps, STATUS.STOPPED and STOP_MAP 0
+       and run time against the model; FIGURE ``fail_count_tile1``,
+       ``fail_count_tile2``, ``first_valid_tile*``,
+       ``recorded_fail_pattern_tile*`` and ``recorded_fail_beat_tile*``
    * - ``top_fail_walk``
      - defaults, 64 exposed cells (L = 8), 6 patterns
      - three faulty tiles, one with 8 to 20 failing compares (16 with the
@@ -404,7 +432,19 @@ Tests
        context; the same with FAIL_SKIP 1; a first fail only in the last
        shift beat at tile 15, the last that still stops (the capture beat
        issues one slot); random faults on four tiles with and without stop
-       on fail
+       on fail; the mid-run stop again at slave latency 18 (``N_TILES`` +
+       2, beyond the bound): record 0 comes 4 clocks after the first slot
+       is due (the model's figure from Timing), STALL_CYCLES = 4 exactly,
+       run time and RUN_CYCLES = ``N_TILES + k + 2 * TAM_LATENCY + 5`` + 4,
+       strobes, maps and contexts as without the stall; the mid-run stop
+       with a CTRL.ABORT write accepted at an exact edge (checked by the
+       testbench) so that the abort is taken one edge before the stop edge
+       S (aborted: no slot drains after the failing one, so the tile
+       failing in the next slot is not in FAIL_MAP, run time one clock
+       shorter), at S (abort wins: STATUS ABORTED with cause 3, STOPPED 0,
+       ABORT_MAP = ACTIVE_MAP, STOP_MAP and DONE_MAP 0, the stop's end
+       clock, strobes and contexts) and one edge after S (ignored: the run
+       ends stopped, as without it)
    * - ``top_stop_n4``
      - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3, L = 32, 4
        patterns
@@ -412,7 +452,9 @@ Tests
        one (the failing tile's next visit among them); in the last shift
        beat tile 2 is the last slot that stops the run (the run's very last
        slot is not issued) and tile 3's first fail comes too late: the run
-       completes normally with tile 3 failed
+       completes normally with tile 3 failed; the stalled stop at latency 6
+       (4 stall clocks); with the abort one edge before S three slots drain
+       instead of four
    * - ``top_modes``
      - defaults
      - glitch-free mode change: the WBR loaded by one serial EXTEST scan
@@ -451,6 +493,25 @@ slave configuration says so): the testbench sets the slave's STALL share to
 0 before each START and to the configured share at the clock record 0 is
 accepted, counts the clocks in which the slave stalls a presented request,
 and fails the run if there are none.
+
+Prefetch depth. The latency bound alone needs little prefetch: with the
+slave at ``N_TILES - 2`` and no STALL, a record requested in the clock
+after a pop makes room still arrives before its beat. The runs without
+bursts (``top_runtime``, ``top_corner_n4``, ``top_n64``, random STALL
+after record 0 included) pass with a prefetch depth of 2; with a depth of
+1 only ``top_n64``'s run with STALL after record 0 stalls. Four records
+matter for STALL after record 0, which the bound does not limit. A record is needed every ``N_TILES`` clocks,
+so D records hold about D x ``N_TILES`` clocks of beats, and at the latency
+bound a STALL burst of B clocks is covered when B + ``N_TILES`` <= D x
+``N_TILES``. The script names each burst by the edges, counted from E0, of
+its first and last STALL clock; the model places them from the slot timing
+of the specification's Timing section (the record of shift beat b of
+pattern p is popped at the issue edge of that beat's first slot). The
+testbench raises the slave's STALL over exactly those clocks, fails the
+run if STALL is low in one of them or if a burst held no presented
+request, and prints the held clocks as a FIGURE. ``top_corner_n4``'s bursts
+of 2 x ``N_TILES`` need three records (a depth of 2 stalls), ``top_n64``'s
+of 2.5 x ``N_TILES`` need four (a depth of 3 stalls).
 
 The outward test
 ----------------
@@ -510,8 +571,10 @@ Targets
      - measured by
      - FIGURE
    * - no lost slot while latency <= ``N_TILES - 2``
-     - ``top_runtime``, ``top_corner_n4``, ``top_n64``
-     - ``stall_cycles_*``, ``record0_wait_*``, ``slave_stall_clocks_*``
+     - ``top_runtime``, ``top_corner_n4``, ``top_n64`` (STALL bursts
+       after record 0 in both of the latter)
+     - ``stall_cycles_*``, ``record0_wait_*``, ``slave_stall_clocks_*``,
+       ``burst_held_request_clocks_*``
    * - run time ``N_TILES * PAT_COUNT * (L + 1) + C``, C = ``N_TILES +
        TAM_LATENCY + 3``
      - ``top_runtime``, ``top_inward``, ``top_corner_*``, ``top_n64``,
@@ -536,21 +599,23 @@ soft reset, isolation under EXTEST capture; a second
 UpdateWR in the intermediate clock of a two-edge mode change, WPC strobes
 there (the engine cannot place one there), a data-register CaptureWR or
 UpdateWR there, per-tile opcodes that change different tiles differently in
-one update under the mode watch; stop on fail in an outward run, with
-stalls, or with an abort in the stop's clock; FAIL_SKIP = 0xFFFF on a
-saturated tile.
+one update under the mode watch; a stall between the failing slot's
+issue and the stop edge (counted in STALL_CYCLES, the stop does not move);
+a fetch ERR or timeout at the stop edge; a saturated tile's first-fail
+fields with FAIL_SKIP 0 (the saturation run uses 0xFFFF).
 
 What was run
 ------------
 
 ``python3 tests/run.py -k top -j 3``: all 21 tests pass on Verilator
 5.052 (with the bound checkers) and Icarus Verilog 13, 42 runs in under
-four minutes including four Verilator builds (the ``N_TILES`` 64 build
-takes about two minutes). The longest runs: ``top_saturation`` about 20 s
-on Verilator and 95 s on Icarus, ``top_n64`` 16 s and 57 s; every other
-run is under 25 s. Figures:
-``cascade_faults_located`` = 18 of 18 (``top_outward``), 12 of 12
-(``top_outward_w3``, ``top_outward_multi``), 10 of 10
+five minutes including four Verilator builds (the ``N_TILES`` 64 build
+takes about two minutes). The longest runs: ``top_saturation`` about 18 s
+on Verilator and 76 s on Icarus, ``top_n64`` 16 s and 37 s; every other
+run is under 20 s; the runs of all 21 tests sum to 70 s on Verilator and
+238 s on Icarus. Figures:
+``cascade_faults_located`` = 19 of 19 (``top_outward``), 13 of 13
+(``top_outward_w3``), 12 of 12 (``top_outward_multi``), 10 of 10
 (``top_outward_multi_w3``); ``serial_cascade_faults_located`` = 4 of 4
 (both ``top_extest_serial*``); outward ``run_time_*`` = 403 and 176, equal
 to the formula; ``fault_campaign_located_pct`` = 100.0 in both campaigns
@@ -559,25 +624,59 @@ to the formula; ``fault_campaign_located_pct`` = 100.0 in both campaigns
 and run time = formula + 10. ``top_n64``: 1,027 clocks at latency 62, 3,907
 (12 patterns) at latency 62 with STALL after record 0 (record 0 wait 62,
 44 stalled request clocks on Verilator, 38 on Icarus, 0 stall cycles),
-``campaign_run_located`` = 40 of 40. ``top_fail_walk``: 21 of 21 recorded
-fails listed (16, 3 and 2 on the three tiles). ``top_saturation``:
-``fail_count_tile1`` = 65,535 (66,386 failing compares),
-``fail_count_tile2`` = 33,142. ``top_stop``: 595 clocks fault-free with
-stop on fail (the normal run time), stops at 234 and 580; ``top_stop_n4``:
-538, 212 and 537. ``top_modes``: 36 WIR updates and 6 intermediate clocks
-over 2,700 watched clocks; ``top_modes_ext``: 6 and 4 over 428.
+``campaign_run_located`` = 40 of 40, 1,347 clocks (4 patterns) with the
+three STALL bursts, 0 stall cycles, 448 held request clocks.
+``top_corner_n4``: 538 clocks with the four bursts, 0 stall cycles, 26 held
+request clocks; 546 with the 20-clock burst, 8 stall cycles.
+``top_fail_walk``: 21 of 21 recorded fails listed (16, 3 and 2 on the three
+tiles). ``top_saturation``: ``fail_count_tile1`` = 65,535 (66,386 failing
+compares), ``first_valid_tile1`` = 1, ``recorded_fail_pattern_tile1`` =
+2,073 and ``recorded_fail_beat_tile1`` = 2 (the 65,536th fail),
+``fail_count_tile2`` = 33,142 with ``first_valid_tile2`` = 0. The FIGURE
+names of a stop-on-fail run end in ``_first_fail_slot<k>``, so every name
+is printed once per test. ``top_stop``: 595 clocks fault-free with stop on
+fail (the normal run time), stops at 234 (k = 213) and 580 (k = 559); at
+latency 18, 238 with 4 stall cycles; with the abort one edge before, at
+and after S: 233 (aborted), 234 (aborted), 234 (stopped). ``top_stop_n4``:
+538, 212 (k = 197), 537 (k = 522), 538 (k = 523, too late to stop); at
+latency 6, 216 with 4 stall cycles; with the abort: 211, 212, 212.
+Outward stops: 105 clocks (k = 84, ``top_outward``) and 53 (k = 42,
+``top_outward_w3``). ``top_modes``: 36 WIR updates and 6 intermediate
+clocks over 2,700 watched clocks; ``top_modes_ext``: 6 and 4 over 428.
 
-Negative controls of the new tests (RTL copies in a build folder, run on
-Icarus, not in the suite), each making the named test fail: both selects
-of a mux flipped in one edge (no break-before-make): ``top_modes`` and
-``top_modes_ext``, core inputs not safe in the intermediate clock; the
-first-fail record on fail FAIL_SKIP rather than FAIL_SKIP + 1 for a
-nonzero FAIL_SKIP: ``top_fail_walk``; the stop taken one clock late:
-``top_stop`` and ``top_stop_n4``, run time one clock long; the fail count
-wrapping instead of saturating: ``top_saturation``; a prefetch depth of 1:
-``top_n64`` fails only in the run with STALL after record 0 (41 stall
-cycles), the run at latency 62 without STALL passes. A prefetch depth of 2
-is not caught.
+Negative controls (RTL copies in a build folder, not in the suite), each
+making the named test fail: both selects of a mux flipped in one edge (no
+break-before-make): ``top_modes`` and ``top_modes_ext``, core inputs not
+safe in the intermediate clock; the first-fail record on fail FAIL_SKIP
+rather than FAIL_SKIP + 1 for a nonzero FAIL_SKIP: ``top_fail_walk``; the
+stop taken one clock late: ``top_stop`` and ``top_stop_n4``, run time one
+clock long; the fail count wrapping instead of saturating:
+``top_saturation``; a prefetch depth of 1: ``top_n64`` fails in the run
+with STALL after record 0 (41 stall cycles), the run at latency 62 without
+STALL passes. Run on Icarus with the tests as they now stand, and with the
+tests before the STALL bursts, the stalled and aborted stops, the outward
+stop and FAIL_SKIP 0xFFFF were added (those pass against every copy below):
+
+- prefetch depth 2: ``top_corner_n4`` (7 stall cycles in the burst run)
+  and ``top_n64`` (160) fail; ``top_runtime`` and ``top_stop*`` pass;
+- prefetch depth 3: ``top_n64`` fails (64 stall cycles);
+  ``top_corner_n4`` passes, as its bursts need only three records;
+- a stop that wins over an abort in its clock: ``top_stop`` and
+  ``top_stop_n4`` read STOPPED where ABORTED is expected;
+- an abort also taken after the stop edge: ``top_stop`` and
+  ``top_stop_n4``, run time one clock long (also passes the earlier
+  ``top_corner_n4``);
+- stall clocks not counted while STOP_ON_FAIL is latched: ``top_stop`` and
+  ``top_stop_n4``, no stall counted (also passes the earlier
+  ``top_runtime`` and ``top_corner_n4``);
+- no stop on fail in outward runs: ``top_outward`` and ``top_outward_w3``,
+  the full run time (403 and 176 clocks for 105 and 53); ``top_stop*``
+  pass;
+- first_valid left out of the record condition: ``top_saturation`` on
+  Icarus (tile 1 records its last fail, pattern 2,099 beat 31, for the
+  model's 65,536th) and on Verilator (the bound checker's "first-fail
+  fields changed without a record"); the earlier ``top_saturation`` and
+  ``top_fail_walk`` pass.
 
 Earlier negative controls (run when those tests were written, not rerun
 since): a first failing beat or a run time altered by one in a

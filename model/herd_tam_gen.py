@@ -32,7 +32,7 @@ C_EXTACT, C_EXTSCAN, C_EXTWSOCHK = range(40, 43)
 (C_MEMSIZE, C_SERMAP, C_SERDIFF, C_SERLOCCLR, C_SERLOC, C_CASCEXP,
  C_CASCLOCM, C_STROBETILE, C_WATCH, C_WATCHNEXT, C_WBRSET, C_EXTPUSH,
  C_EXTRUN) = range(43, 56)
-C_WALKFIG = 56
+C_WALKFIG, C_STALLBURST, C_WRAT, C_STALLS = range(56, 60)
 # C_EXTSCAN flags: SelectWIR, CaptureWR before, UpdateWR after, check WSO.
 EXT_SELECT_WIR, EXT_CAPTURE, EXT_UPDATE, EXT_CHECK = 1, 2, 4, 8
 
@@ -40,6 +40,13 @@ EV_PSHIFT, EV_SSHIFT = 0, 1
 # RT_BOUND: exact when record 0 came inside the bound, else counted;
 # RT_INSIDE: record 0 must come inside the bound, and the run is exact.
 RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND, RT_INSIDE = 0, 1, 2, 3, 4
+# C_RUNTIME tag bits above the mode (they name the FIGURE lines): bit 4 asks
+# for FIGURE lines, bit 5 stop on fail with no stop, bit 6 stopped, bit 7
+# STALL held off until record 0, bit 8 STALL bursts, bits 10:9 a software
+# abort before, at or after the stop edge (1, 2, 3), bits 31:12 the run's
+# first failing slot plus one (0: none).
+TAG_FIGURE, TAG_STOP_ON_FAIL, TAG_STOPPED, TAG_AFTER_FIRST = 16, 32, 64, 128
+TAG_BURSTS, TAG_ABORT_SHIFT, TAG_SLOT_SHIFT = 256, 9, 12
 # Array sizes of the testbench; the files are padded to them so that
 # $readmemh reads them whole.
 # (mem_words in a case overrides MEM_WORDS; the testbench's MEM_WORDS
@@ -268,14 +275,20 @@ class Bench:
     def run(self, pat_count, mask, faults=None, timing=RT_EXACT,
             directed=False, mask_drop=0.0, campaign=False, during=None,
             expect_error=0, label="run", figure=False, patterns=None,
-            stop=False, fail_skip=None, skip_written=True):
+            stop=False, fail_skip=None, skip_written=True, bursts=None,
+            abort_at=None, stalls=None):
         """A complete inward run, checked against the model.  With stop,
         RUN_MODE.STOP_ON_FAIL is set; with fail_skip, FAIL_SKIP is written;
         either also checks STATUS.STOPPED, STOP_MAP and DIAG_CTX2; with
         skip_written False the run expects fail_skip without writing it (the
-        value a write during the previous run left).  Returns
-        the expected contexts (and sets self.last_stop to the stop's slot
-        index, or None)."""
+        value a write during the previous run left).  bursts [(edge, clocks)]
+        holds the pattern slave's STALL high in the clocks ending at edges
+        E0 + edge .. E0 + edge + clocks - 1.  With stop and abort_at = d, a
+        software abort is taken at edge S + d, S the stop edge (its write
+        accepted one edge earlier): d <= 0 aborts the run there, d > 0 comes
+        after the stop and is ignored.  With stalls, STALL_CYCLES must read
+        exactly that.  Returns the expected contexts (and sets
+        self.last_stop to the stop's slot index, or None)."""
         params = self.params
         faults = faults or {}
         newer = stop or fail_skip is not None
@@ -287,30 +300,60 @@ class Bench:
         self.program(base, pat_count, mask, stop=stop,
                      fail_skip=fail_skip if skip_written else None)
         self.inject(faults)
-        self.start()
-        if during:
-            during(self)
+        for edge, clocks in bursts or ():
+            self.sc.add(C_STALLBURST, edge, clocks,
+                        note=f"slave STALL in the clocks ending at edges "
+                             f"E0 + {edge} to E0 + {edge + clocks - 1}")
         beats = self.shift_beats + 1
         compares = {tile: pats.compares(faults.get(tile, []))
                     for tile in range(params.n_tiles) if (mask >> tile) & 1}
         total = params.n_tiles * pat_count * beats
         first, issued = (model.stop_point(params, pat_count, beats, compares,
                                           mask) if stop else (None, total))
+        first_fail = (model.first_fail_slot(params, beats, compares, mask)
+                      if stop else None)
         self.last_stop = first
+        aborted = False
         if first is None:
             expected = params.run_time(pat_count, self.shift_beats)
         else:
             expected = params.n_tiles + first + 2 * params.tam_latency + 5
+        self.start()
+        if abort_at is not None:
+            if first is None:
+                sys.exit(f"{label}: an abort at the stop edge needs a stop")
+            # The stop edge S = I0 + k + 2 + TAM_LATENCY; an ABORT write
+            # accepted at edge A raises the abort request in the clock ending
+            # at A + 1.
+            stop_edge = model.slot_edge(params, first) + 2 + params.tam_latency
+            self.sc.add(C_WRAT, R["CTRL"], model.CTRL_ABORT,
+                        stop_edge + abort_at - 1,
+                        note=f"ABORT taken at the stop edge {abort_at:+d}")
+            if abort_at <= 0:
+                # Taken like any abort at Ax = S + d: the slots issued before
+                # Ax drain, the run ends at Ax + TAM_LATENCY + 2.
+                aborted = True
+                issued += abort_at
+                expected += abort_at
+        if during:
+            during(self)
         self.sc.add(C_WAITIRQ, 4 * params.run_time(pat_count, self.shift_beats)
                     + 4000, note="wait for DONE")
+        stopped = first is not None and not aborted
         if timing is not None:
-            # Bit 4 asks for FIGURE lines, bits 5 and 6 tag stop on fail,
-            # bit 7 STALL held off until record 0.
-            tags = (16 if figure else 0) | (32 if stop and first is None else 0)
-            tags |= 64 if first is not None else 0
-            tags |= 128 if self.stall_after_first else 0
+            tags = TAG_FIGURE if figure else 0
+            tags |= TAG_STOP_ON_FAIL if stop and not stopped else 0
+            tags |= TAG_STOPPED if stopped else 0
+            tags |= TAG_AFTER_FIRST if self.stall_after_first else 0
+            tags |= TAG_BURSTS if bursts else 0
+            if abort_at is not None:
+                tags |= (2 + max(-1, min(1, abort_at))) << TAG_ABORT_SHIFT
+            if first_fail is not None:
+                tags |= (first_fail + 1) << TAG_SLOT_SHIFT
             self.sc.add(C_RUNTIME, expected, timing | tags,
                         self.lat[1], self.lat[2], note=f"run time {expected}")
+        if stalls is not None:
+            self.sc.add(C_STALLS, stalls, note=f"STALL_CYCLES {stalls}")
         contexts = {}
         fail = 0
         for tile, rows in compares.items():
@@ -330,7 +373,8 @@ class Bench:
                 f"{label}: stop at slot {first} (pattern "
                 f"{first // (params.n_tiles * beats)}, beat "
                 f"{first // params.n_tiles % beats}, tile "
-                f"{first % params.n_tiles}), {issued} of {total} slots issued")
+                f"{first % params.n_tiles}), {issued} of {total} slots issued"
+                + (", aborted" if aborted else ""))
         for tile, flist in faults.items():
             for fault in flist:
                 self.faults_txt.append(
@@ -339,22 +383,27 @@ class Bench:
                     f"stuck-at-{fault[2]} detected="
                     f"{contexts.get(tile, model.Context()).fail}")
         status = (model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
-                  | self.wsc_ext | (model.ST_STOPPED if first is not None else 0))
+                  | self.wsc_ext | (model.ST_STOPPED if stopped else 0))
+        if aborted:
+            status |= (model.ST_ABORTED
+                       | (model.CAUSE_SOFTWARE << model.ST_CAUSE_SHIFT))
         self.sc.rd("STATUS", status, 0x1FF if newer else 0xFF,
                    note="STATUS after the run")
         self.status = status
         self.sc.rd("ERROR", expect_error, model.ERR_ALL)
         self.sc.rd("IRQ_STATUS", 1, 1)
-        stopped = first is not None
-        self.check_maps(fail, 0, 0 if stopped else mask, mask,
+        ended_early = first is not None
+        self.check_maps(fail, mask if aborted else 0,
+                        0 if ended_early else mask, mask,
                         stop=(mask if stopped else 0) if newer else None)
-        if stopped:
+        if ended_early:
             for tile in range(params.n_tiles):
                 counts = (model.strobe_counts(params, beats, self.shift_beats,
                                               issued, tile)
                           if (mask >> tile) & 1 else [0, 0, 0])
                 self.sc.add(C_STROBETILE, tile, *counts,
-                            note=f"tile {tile} strobes up to the stop")
+                            note=f"tile {tile} strobes up to the "
+                                 + ("abort" if aborted else "stop"))
         else:
             self.sc.add(C_STROBECHK, pat_count, self.shift_beats,
                         mask & 0xFFFFFFFF, mask >> 32,
@@ -382,38 +431,71 @@ class Bench:
 
     def outward_run(self, pat_count, mask, wire_faults=None, label="outward",
                     figure=False, locate=None, pi_value=None,
-                    locate_multi=None):
+                    locate_multi=None, stop=False):
         """A complete outward run over the cascade ring, checked against the
         model; wire_faults is {pair: {wire: kind}}.  With locate = (pair,
         wires), the testbench maps the reported first failure back to a tile
         pair and wires and counts the fault located when they match.  With
         locate_multi = (tiles, {pair: wires}), it does so for every failing
         tile of the mask `tiles`, one count per injected pair.  Tiles outside
-        `mask` keep their update stages (self.upd) on their outputs."""
+        `mask` keep their update stages (self.upd) on their outputs.  With
+        stop, RUN_MODE.STOP_ON_FAIL is set and the run must stop."""
         params = self.params
+        n_tiles = params.n_tiles
         sc = self.sc
         wire_faults = wire_faults or {}
         if pi_value is None:
             pi_value = self.rng.getrandbits(params.n_in - params.casc_w)
         pats, base = self.outward_patterns(pat_count, pi_value)
         shift_beats = pats.shift_beats
+        beats = shift_beats + 2
         sc.add(C_PRINT, len(sc.cmds), note=label)
         self.program(base, pat_count, mask, shift_beats=shift_beats,
-                     outward=True)
+                     outward=True, stop=stop)
         self.inject({})
         sc.add(C_PISET, pi_value, 1,
                note=f"primary inputs of every tile 0x{pi_value:x}, held")
         for pair, wires in sorted(wire_faults.items()):
             for wire, kind in sorted(wires.items()):
                 sc.add(C_CASC, pair, wire, kind,
-                       note=f"pair {pair}->{(pair + 1) % params.n_tiles} wire "
+                       note=f"pair {pair}->{(pair + 1) % n_tiles} wire "
                             f"{wire} {model.WIRE_FAULT_NAMES[kind]}")
         self.start(note=f"START ({label})")
-        expected = params.run_time(pat_count, shift_beats, outward=True)
-        sc.add(C_WAITIRQ, 4 * expected + 4000, note="wait for DONE")
-        sc.add(C_RUNTIME, expected, RT_EXACT | (16 if figure else 0),
+        compares, upd_full = pats.compares(wire_faults, mask, upd0=self.upd)
+        total = n_tiles * pat_count * beats
+        first, issued = (model.stop_point(params, pat_count, beats, compares,
+                                          mask) if stop else (None, total))
+        if stop and first is None:
+            sys.exit(f"{label}: the outward run does not stop")
+        expected = (params.run_time(pat_count, shift_beats, outward=True)
+                    if first is None else
+                    n_tiles + first + 2 * params.tam_latency + 5)
+        sc.add(C_WAITIRQ, 4 * params.run_time(pat_count, shift_beats,
+                                              outward=True) + 4000,
+               note="wait for DONE")
+        tags = TAG_FIGURE if figure else 0
+        if first is not None:
+            tags |= TAG_STOPPED | ((first + 1) << TAG_SLOT_SHIFT)
+        sc.add(C_RUNTIME, expected, RT_EXACT | tags,
                self.lat[1], self.lat[2], note=f"outward run time {expected}")
-        contexts, upd = pats.contexts(wire_faults, mask, upd0=self.upd)
+        contexts = {
+            tile: model.context_of(
+                rows, 0, issued,
+                lambda pat, beat, tile=tile: n_tiles * (beats * pat + beat)
+                + tile)
+            for tile, rows in compares.items()}
+        # An active tile's update stages take pattern p's load at its update
+        # slot of pattern p; a stopped run leaves those of the last one that
+        # issued.
+        upd = [list(values) for values in self.upd]
+        for tile in range(n_tiles):
+            if not (mask >> tile) & 1:
+                continue
+            for pat in range(pat_count):
+                if n_tiles * (beats * pat + shift_beats) + tile < issued:
+                    upd[tile] = list(pats.drives[pat])
+        if first is None and upd != upd_full:
+            sys.exit("model: the update stages after the run disagree")
         self.upd = upd
         fail = 0
         for tile, ctx in contexts.items():
@@ -422,36 +504,50 @@ class Bench:
             self.expected_txt.append(
                 f"{label} tile {tile}: ctx0={ctx.ctx0():08x} "
                 f"ctx1={ctx.ctx1():08x}")
+        if first is not None:
+            self.expected_txt.append(
+                f"{label}: stop at slot {first} (pattern "
+                f"{first // (n_tiles * beats)}, beat "
+                f"{first // n_tiles % beats}, tile {first % n_tiles}), "
+                f"{issued} of {total} slots issued")
         for pair, wires in sorted(wire_faults.items()):
-            receiver = (pair + 1) % params.n_tiles
+            receiver = (pair + 1) % n_tiles
             for wire, kind in sorted(wires.items()):
                 self.faults_txt.append(
                     f"{label} pair {pair}->{receiver} wire {wire} "
                     f"{model.WIRE_FAULT_NAMES[kind]} detected="
                     f"{contexts.get(receiver, model.Context()).fail}")
-        status = model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
-        sc.rd("STATUS", status, 0xFF, note="STATUS after the outward run")
+        status = (model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
+                  | (model.ST_STOPPED if first is not None else 0))
+        sc.rd("STATUS", status, 0x1FF if stop else 0xFF,
+              note="STATUS after the outward run")
         self.status = status
         sc.rd("ERROR", 0, model.ERR_ALL)
         sc.rd("IRQ_STATUS", 1, 1)
-        self.check_maps(fail, 0, mask, mask)
-        sc.add(C_STROBEOUT, pat_count, shift_beats, mask & 0xFFFFFFFF,
-               mask >> 32, note="outward strobes per tile")
-        # After the last update beat every active tile drives the last
+        if first is None:
+            self.check_maps(fail, 0, mask, mask)
+            sc.add(C_STROBEOUT, pat_count, shift_beats, mask & 0xFFFFFFFF,
+                   mask >> 32, note="outward strobes per tile")
+        else:
+            self.check_maps(fail, 0, 0, mask, stop=mask)
+            for tile in range(n_tiles):
+                counts = (model.strobe_counts(params, beats, shift_beats,
+                                              issued, tile)
+                          if (mask >> tile) & 1 else [0, 0, 0])
+                sc.add(C_STROBETILE, tile, *counts,
+                       note=f"tile {tile} strobes up to the stop")
+        # After its last update beat every active tile drives that
         # pattern's load on its outputs (the ring's fault is after them); an
         # inactive tile still drives what its update stages held before.
-        drive = sum(bit << k for k, bit in enumerate(pats.drives[-1]))
-        for tile in range(params.n_tiles):
+        for tile in range(n_tiles):
             held = sum(bit << k for k, bit in enumerate(upd[tile]))
             if (mask >> tile) & 1:
-                if held != drive:
-                    sys.exit("model: an active tile's update stages differ")
-                sc.add(C_OUTCHK, tile, drive, (1 << params.n_out) - 1,
+                sc.add(C_OUTCHK, tile, held, (1 << params.n_out) - 1,
                        note=f"tile {tile} outputs from its update stages")
             elif locate_multi is not None:
                 sc.add(C_OUTCHK, tile, held, (1 << params.n_out) - 1,
                        note=f"inactive tile {tile} holds its update stages")
-        self.check_contexts(contexts)
+        self.check_contexts(contexts, ctx2=stop)
         if locate is not None:
             pair, wires = locate
             sc.add(C_CASCLOC, pair, wires, note=f"locate the fault of pair {pair}")
@@ -742,6 +838,51 @@ def test_campaign(bench):
                  note="campaign figure")
 
 
+def burst_edge(bench, pattern, beat, phase):
+    """Edge, from E0, that ends the first clock of a STALL burst starting
+    `phase` clocks after the clock in which an inward run without stalls
+    pops the record of shift beat `beat` of `pattern` (its first slot's
+    issue edge, spec: Timing)."""
+    params = bench.params
+    slot = params.n_tiles * ((bench.shift_beats + 1) * pattern + beat)
+    return model.slot_edge(params, slot) + 1 + phase
+
+
+def prefetch_bursts(bench, pat_count, bursts, beyond):
+    """STALL bursts after record 0 at the latency bound N_TILES - 2, each
+    (pattern, beat, phase, clocks).  A record is needed every N_TILES clocks,
+    so D records of prefetch hold about D * N_TILES clocks: a burst of B
+    clocks followed by the read latency is covered by four records when
+    B + N_TILES <= 4 * N_TILES (spec: Timing), with no lost slot and the
+    exact run time.  `beyond` is one burst longer than four records hold:
+    stalls counted, run time = formula + STALL_CYCLES, no false fail."""
+    params = bench.params
+    bound = params.n_tiles - 2
+    bench.memcfg(bound, bound, 0)
+    for index, (pattern, beat, phase, clocks) in enumerate(bursts):
+        if clocks + params.n_tiles > 4 * params.n_tiles:
+            sys.exit("a burst inside the prefetch is longer than it holds")
+        if pattern + 1 >= pat_count:
+            sys.exit("a burst needs records left to fetch behind it")
+    tiles = bench.rng.sample(range(params.n_tiles), 2)
+    bench.run(pat_count, bench.all_tiles, faults=bench.random_faults(tiles),
+              bursts=[(burst_edge(bench, pattern, beat, phase), clocks)
+                      for pattern, beat, phase, clocks in bursts],
+              figure=True, label=f"latency {bound} with STALL bursts the "
+                                 f"prefetch covers")
+    if beyond is not None:
+        pattern, beat, phase, clocks = beyond
+        if clocks + params.n_tiles <= 4 * params.n_tiles + 2:
+            sys.exit("the burst beyond the prefetch is not")
+        tiles = bench.rng.sample(range(params.n_tiles), 2)
+        bench.run(pat_count, bench.all_tiles,
+                  faults=bench.random_faults(tiles), timing=RT_STALLED,
+                  bursts=[(burst_edge(bench, pattern, beat, phase), clocks)],
+                  figure=True, label=f"latency {bound} with a STALL burst "
+                                     f"beyond the prefetch")
+    bench.memcfg(1, 1, 0)
+
+
 def test_runtime(bench):
     params = bench.params
     pat_count = bench.case.get("pat_count", 3)
@@ -913,6 +1054,15 @@ def test_corner(bench):
         bench.broadcast(model.OP_INTEST)
         bench.run(pat_count, all_tiles, faults=bench.random_faults([2]),
                   label="run after the soft resets")
+
+    # STALL bursts of 2 * N_TILES clocks at every phase of a beat, then one
+    # of 5 * N_TILES.
+    burst = 2 * params.n_tiles
+    prefetch_bursts(bench, pat_count,
+                    [(1, 2 + 6 * phase, phase, burst)
+                     for phase in range(params.n_tiles)],
+                    (1, 2, 0, 5 * params.n_tiles))
+    bench.memcfg(lat, lat, 0)
 
 
 def outward_setup(bench):
@@ -1176,6 +1326,11 @@ def test_n64(bench):
               label=f"fault campaign run, {len(faulty)} faulty tiles")
     bench.sc.add(C_FIGURE, 0, 1, note="located faults of the run, logged")
     bench.readback()
+    # STALL bursts of 2.5 * N_TILES clocks: more than three records of
+    # prefetch hold at the bound, less than four.
+    burst = 5 * n_tiles // 2
+    prefetch_bursts(bench, 4, [(0, 0, 0, burst), (1, 0, n_tiles // 2, burst),
+                               (2, 0, 0, burst)], None)
 
 
 def test_saturation(bench):
@@ -1192,18 +1347,36 @@ def test_saturation(bench):
     heavy += [(model.F_OUT, k, 0) for k in range(params.n_out)]
     faults = {1: heavy}
     faults.update(bench.random_faults([2]))
+    # FAIL_SKIP 0xFFFF: the first-fail fields record the 65,536th failing
+    # compare, the first one that sees the saturated count, and first_valid
+    # keeps every later one out; a tile with fewer fails records none.
+    skip = model.FAIL_COUNT_MAX
+    patterns = bench.make_patterns(pat_count)
     contexts = bench.run(pat_count, bench.all_tiles, faults=faults,
-                         figure=True, label="fail-count saturation run")
+                         patterns=patterns, fail_skip=skip, figure=True,
+                         label="fail-count saturation run, FAIL_SKIP 0xFFFF")
     if contexts[1].fail_count != model.FAIL_COUNT_MAX:
         sys.exit(f"the case does not saturate: {contexts[1].fail_total} fails")
     if contexts[2].fail_count >= model.FAIL_COUNT_MAX:
         sys.exit("the light fault saturates too")
+    fails = [row for row in patterns[0].compares(heavy) if row[2]]
+    pat, beat, mask = fails[skip]
+    ctx = contexts[1]
+    if (ctx.first_valid, ctx.first_pattern, ctx.first_beat,
+            ctx.first_mask) != (1, pat, beat, mask):
+        sys.exit("model: the recorded fail is not the 65,536th")
+    if contexts[2].first_valid or contexts[2].ctx0() != 1 << 31:
+        sys.exit("model: the light tile records a fail")
     bench.faults_txt.append(f"tile 1: {contexts[1].fail_total} failing "
-                            f"compares, count reads 0xFFFF")
-    # The two faulty tiles' contexts again, with their fail counts as figures.
+                            f"compares, count reads 0xFFFF, fail 65,536 "
+                            f"recorded: pattern {pat} beat {beat} "
+                            f"mask 0x{mask:02x}")
+    # The two faulty tiles' contexts again, with their fail counts, and
+    # first_valid and the recorded pattern and beat, as figures.
     for index in (1, 2):
         ctx = contexts[index]
-        bench.sc.add(C_DIAGCHK, index, ctx.ctx0(), ctx.ctx1(), 4,
+        bench.sc.add(C_DIAGCHK, index, ctx.ctx0(), ctx.ctx1(),
+                     4 | 8 | 2 | (ctx.ctx2() << 8),
                      note=f"tile {index} fail count "
                           f"({ctx.fail_total} failing compares)")
 
@@ -1325,6 +1498,7 @@ def test_stop(bench):
     # The same with FAIL_SKIP 1.
     bench.run(pat_count, mask, faults=faults, patterns=patterns, stop=True,
               fail_skip=1, label="the same stop with FAIL_SKIP 1")
+    mid = {"patterns": patterns, "faults": faults, "mask": mask}
     # Late: only the last shift beat compared. The last tile whose slot there
     # still stops the run, and, where the latency allows, the next one,
     # which does not.
@@ -1353,6 +1527,26 @@ def test_stop(bench):
     # The same without STOP_ON_FAIL: the whole run.
     bench.run(pat_count, all_tiles, faults=faults, patterns=patterns,
               fail_skip=0, label="the same faults without stop on fail")
+    # The mid-run stop behind stalls: the slave answers beyond the latency
+    # bound, so the first slot waits for record 0 and the failing slot, the
+    # stop and the end all come that many clocks later; STALL_CYCLES counts
+    # exactly those clocks.
+    beyond = n_tiles + 2
+    bench.memcfg(beyond, beyond, 0)
+    bench.run(pat_count, mid["mask"], faults=mid["faults"],
+              patterns=mid["patterns"], stop=True, fail_skip=0,
+              timing=RT_STALLED, stalls=model.prefill_stalls(params, beyond),
+              figure=True,
+              label=f"the mid-run stop at slave latency {beyond}, stalled")
+    bench.memcfg(1, 1, 0)
+    # A software abort around the mid-run stop edge S: taken at S - 1 or at
+    # S it wins and the run is aborted; at S + 1 it is ignored and the run
+    # ends stopped.
+    for delta in (-1, 0, 1):
+        bench.run(pat_count, mid["mask"], faults=mid["faults"],
+                  patterns=mid["patterns"], stop=True, fail_skip=0,
+                  abort_at=delta, figure=True,
+                  label=f"the mid-run stop with an abort at S {delta:+d}")
 
 
 def load_wbr(bench):
@@ -1557,6 +1751,15 @@ def test_outward(bench):
                           locate=(pair, wires),
                           label=f"outward run, pair {pair} wire {wire} "
                                 f"{model.WIRE_FAULT_NAMES[kind]}")
+    # Stop on fail in an outward run: a stuck wire stops the run at the
+    # receiving tile's first failing compare; the fault is still located.
+    kind = kinds[bench.rng.randrange(2)]
+    pair = bench.rng.randrange(params.n_tiles)
+    wire = bench.rng.randrange(params.casc_w)
+    bench.outward_run(pat_count, all_tiles, wire_faults={pair: {wire: kind}},
+                      locate=(pair, 1 << wire), stop=True, figure=True,
+                      label=f"outward run with stop on fail, pair {pair} wire "
+                            f"{wire} {model.WIRE_FAULT_NAMES[kind]}")
     sc.add(C_CASCFIG, note="cascade fault figure")
     sc.add(C_PISET, 0, 0, note="primary inputs random again")
     bench.broadcast(model.OP_NORMAL)

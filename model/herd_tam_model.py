@@ -387,15 +387,11 @@ def context_of(compares, skip=0, issued=None, slot=None):
     return ctx
 
 
-def stop_point(params, pat_count, beats, compares, mask):
-    """Stop on fail (spec: Timing, Stop on fail).  `beats` is Lp (L + 1
-    inward, L + 2 outward), `compares` {tile: [(pattern, beat, fail)]}.
-    Returns (k, issued): the slot index k of the run's first failing compare
-    of an active tile and the number of slots issued, k + 2 + TAM_LATENCY,
-    when the run stops; (None, every slot) when it has no failing compare or
-    the first one comes too late for a stop."""
+def first_fail_slot(params, beats, compares, mask):
+    """Slot index k = N_TILES * (Lp * p + b) + t of the run's first failing
+    compare of an active tile, or None.  `beats` is Lp (L + 1 inward, L + 2
+    outward), `compares` {tile: [(pattern, beat, fail)]}."""
     n_tiles = params.n_tiles
-    total = n_tiles * pat_count * beats
     first = None
     for tile, rows in compares.items():
         if not (mask >> tile) & 1:
@@ -405,9 +401,35 @@ def stop_point(params, pat_count, beats, compares, mask):
                 k = n_tiles * (beats * pat + beat) + tile
                 first = k if first is None else min(first, k)
                 break
+    return first
+
+
+def stop_point(params, pat_count, beats, compares, mask):
+    """Stop on fail (spec: Timing, Stop on fail).  Returns (k, issued): the
+    slot index k of the run's first failing compare of an active tile and
+    the number of slots issued, k + 2 + TAM_LATENCY, when the run stops;
+    (None, every slot) when it has no failing compare or the first one comes
+    too late for a stop."""
+    total = params.n_tiles * pat_count * beats
+    first = first_fail_slot(params, beats, compares, mask)
     if first is None or first + 2 + params.tam_latency > total - 1:
         return None, total
     return first, first + 2 + params.tam_latency
+
+
+def prefill_stalls(params, latency):
+    """Stall clocks of a run whose pattern slave answers every request after
+    `latency` clocks with no STALL (spec: Timing): record 0's request is
+    accepted at E0 + 2 and its record is usable at E0 + 3 + latency, while
+    the first slot is due at I0 = E0 + N_TILES + 1; the prefetch covers every
+    later record."""
+    return max(0, latency + 2 - params.n_tiles)
+
+
+def slot_edge(params, slot):
+    """Edge, counted from the START accept edge E0, at which slot index
+    `slot` issues in a run without stalls (spec: Timing, I0 = E0 + N + 1)."""
+    return params.n_tiles + 1 + slot
 
 
 def strobe_counts(params, beats, shift_beats, issued, tile):
@@ -675,27 +697,34 @@ class OutwardPatternSet:
                 return False
         return True
 
-    def contexts(self, wire_faults, mask, upd0=None):
-        """Expected context of every active tile with the given wire faults
-        ({pair: {wire: kind}}), all tiles at the same primary inputs, the
-        tiles outside `mask` holding the update stages `upd0`.  Returns the
-        contexts and every tile's update stages after the run."""
+    def compares(self, wire_faults, mask, upd0=None):
+        """Every shift-beat compare [(pattern, beat, fail bits)] of every
+        active tile, in issue order, with the given wire faults ({pair:
+        {wire: kind}}), all tiles at the same primary inputs, the tiles
+        outside `mask` holding the update stages `upd0`.  Returns the
+        compares and every tile's update stages after the whole run.  A
+        compare depends only on captures before it, so a stopped run's
+        compares are a prefix of these."""
         params = self.params
         resp, _, upd = outward_ring(params, self.stim, self.shift_beats,
                                     [self.pi_value] * params.n_tiles,
                                     wire_faults, active=mask, upd0=upd0)
-        contexts = {}
+        compares = {}
         for tile in range(params.n_tiles):
             if not (mask >> tile) & 1:
                 continue
-            ctx = Context()
-            for pat in range(self.pat_count):
-                for beat in range(self.shift_beats):
-                    fail = ((resp[tile][pat][beat] ^ self.expected[pat][beat])
-                            & self.mask[pat][beat] & params.lanes)
-                    ctx.merge(pat, beat, fail)
-            contexts[tile] = ctx
-        return contexts, upd
+            compares[tile] = [
+                (pat, beat, (resp[tile][pat][beat] ^ self.expected[pat][beat])
+                 & self.mask[pat][beat] & params.lanes)
+                for pat in range(self.pat_count)
+                for beat in range(self.shift_beats)]
+        return compares, upd
+
+    def contexts(self, wire_faults, mask, upd0=None):
+        """Expected context of every active tile (see compares) and every
+        tile's update stages after the run."""
+        compares, upd = self.compares(wire_faults, mask, upd0)
+        return {tile: context_of(rows) for tile, rows in compares.items()}, upd
 
     def wire_at(self, seg, beat):
         """Cascade wire whose capture leaves on lane `seg` in shift beat

@@ -87,7 +87,10 @@ module herd_tam_top_tb
     C_WBRSET     = 53,
     C_EXTPUSH    = 54,
     C_EXTRUN     = 55,
-    C_WALKFIG    = 56
+    C_WALKFIG    = 56,
+    C_STALLBURST = 57,
+    C_WRAT       = 58,
+    C_STALLS     = 59
   } cmd_e;
 
   typedef enum int {
@@ -408,6 +411,16 @@ module herd_tam_top_tb
   bit first_req_pending = 1'b0;
   // Clocks since START with a request held by the slave's STALL.
   int slave_stall_count = 0;
+  // STALL bursts of the next run (C_STALLBURST): the slave's STALL is high
+  // in the clocks ending at edges E0 + burst_edge .. E0 + burst_edge +
+  // burst_clocks - 1, and the clocks in which it held a presented request
+  // are counted per burst.
+  localparam int MaxBursts = 8;
+  int burst_count = 0;
+  bit burst_live = 1'b0;
+  longint burst_edge[MaxBursts];
+  int burst_clocks[MaxBursts];
+  int burst_held[MaxBursts];
   int serial_action_count = 0;
   int serial_action_mark = 0;
   bit first_ack_pending = 1'b0;
@@ -449,6 +462,8 @@ module herd_tam_top_tb
         first_ack_pending = 1'b1;
         first_req_pending = 1'b1;
         slave_stall_count = 0;
+        burst_live = (burst_count > 0);
+        for (int index = 0; index < MaxBursts; index++) burst_held[index] = 0;
         for (int tile = 0; tile < N_TILES; tile++) begin
           strobe_shift[tile]   = 0;
           strobe_capture[tile] = 0;
@@ -457,6 +472,22 @@ module herd_tam_top_tb
       end
       if (irq === 1'b1 && irq_prev !== 1'b1) irq_rise_edge = edge_count;
       if (pat_cyc && pat_stb && pat_stall === 1'b1) slave_stall_count++;
+      // The slave registers its STALL: a share set in the clock ending at
+      // edge n + 1 raises STALL in the clock ending at n + 2.
+      if (burst_live) begin
+        for (int index = 0; index < burst_count; index++) begin
+          if (edge_count + 2 == start_edge + burst_edge[index]) u_mem.stall_pct = 100;
+          if (edge_count + 2 == start_edge + burst_edge[index] + burst_clocks[index])
+            u_mem.stall_pct = 0;
+          if (edge_count + 1 >= start_edge + burst_edge[index] &&
+              edge_count + 1 < start_edge + burst_edge[index] + burst_clocks[index]) begin
+            if (pat_stall !== 1'b1)
+              error($sformatf(
+                    "no STALL in clock %0d of burst %0d", edge_count + 1 - start_edge, index));
+            if (pat_cyc && pat_stb) burst_held[index]++;
+          end
+        end
+      end
       if (pat_cyc && pat_stb && !pat_stall) begin
         fetch_count++;
         // Record 0 is accepted at the next edge, which already draws the
@@ -936,6 +967,17 @@ module herd_tam_top_tb
           if (arg[1][5]) tag = {tag, "_stop_on_fail"};
           if (arg[1][6]) tag = {tag, "_stopped"};
           if (arg[1][7]) tag = {tag, "_after_record0"};
+          // Bit 8: STALL bursts; bits 10:9: a software abort one edge
+          // before, at or one edge after the stop edge; bits 31:12: the
+          // run's first failing slot plus one.
+          if (arg[1][8]) tag = {tag, "_bursts"};
+          case (arg[1][10:9])
+            2'd1: tag = {tag, "_abort_before_stop"};
+            2'd2: tag = {tag, "_abort_at_stop"};
+            2'd3: tag = {tag, "_abort_after_stop"};
+            default: ;
+          endcase
+          if (arg[1][31:12] != 0) tag = $sformatf("%s_first_fail_slot%0d", tag, arg[1][31:12] - 1);
           // Random STALL: inside the bound when record 0's ACK, counted from
           // the clock its request is first presented (E0 + 2), comes within
           // N_TILES - 2 clocks.
@@ -957,6 +999,26 @@ module herd_tam_top_tb
                      (mode == 0) ? longint'(arg[0]) : longint'(arg[0]) + longint'(stalls));
             $display("FIGURE: stall_cycles_%s = %0d (target %s)", tag, stalls, target);
           end
+          // STALL bursts: each must have held a presented request.
+          if (arg[1][8]) begin
+            int held;
+            held = 0;
+            for (int index = 0; index < burst_count; index++) begin
+              held += burst_held[index];
+              if (burst_held[index] == 0)
+                error($sformatf("STALL burst %0d held no request", index));
+            end
+            if (show)
+              $display(
+                  "FIGURE: burst_held_request_clocks_%s = %0d (target > 0 in each of %0d)",
+                  tag,
+                  held,
+                  burst_count
+              );
+          end
+          if (arg[1][8] != (burst_count > 0)) error("STALL bursts differ from the run's tag");
+          burst_count = 0;
+          burst_live  = 1'b0;
           // STALL after record 0: the slave must have held some request.
           if (arg[1][7]) begin
             if (show)
@@ -1034,6 +1096,13 @@ module herd_tam_top_tb
             $display(
                 "FIGURE: fail_count_tile%0d = %0d (target %0d)", arg[0], data1[31:16], arg[2][31:16]
             );
+          // arg3 bit 3: the recorded fail's pattern and beat as FIGUREs.
+          if (arg[3][3]) begin
+            $display("FIGURE: recorded_fail_pattern_tile%0d = %0d (target %0d)", arg[0],
+                     data[15:0], arg[1][15:0]);
+            $display("FIGURE: recorded_fail_beat_tile%0d = %0d (target %0d)", arg[0], data[27:16],
+                     arg[1][27:16]);
+          end
           // arg3 bit 1: DIAG_CTX2 too, first_valid expected in bit 8. In a
           // fail walk every expected recorded fail is counted, and hit when
           // all three words equal the model's.
@@ -1043,6 +1112,10 @@ module herd_tam_top_tb
             if (data2 !== {31'h0, arg[3][8]})
               error($sformatf(
                     "tile %0d DIAG_CTX2 0x%08h, model 0x%08h", arg[0], data2, {31'h0, arg[3][8]}));
+            if (arg[3][3])
+              $display(
+                  "FIGURE: first_valid_tile%0d = %0d (target %0d)", arg[0], data2[0], arg[3][8]
+              );
             if (walk_on && arg[3][8]) begin
               walk_total++;
               if (data === arg[1] && data1 === arg[2] && data2 === 32'h1) walk_hits++;
@@ -1525,6 +1598,37 @@ module herd_tam_top_tb
                   ));
           $display("INFO: cmd %0d: write of 0x%02h accepted %0d clocks after the run end edge",
                    cmd_index, arg[0][7:0], last_write_edge - irq_rise_edge);
+        end
+        C_STALLBURST: begin
+          if (burst_count == MaxBursts) error("more STALL bursts than the testbench holds");
+          else begin
+            burst_edge[burst_count]   = longint'(arg[0]);
+            burst_clocks[burst_count] = int'(arg[1]);
+            burst_count++;
+          end
+        end
+        // A write accepted at edge E0 + arg2 exactly: the host presents a
+        // request in the clock after the next rising edge, and the control
+        // slave does not stall during a run.
+        C_WRAT: begin
+          longint target;
+          target = start_edge + longint'(arg[2]);
+          @(negedge clk);
+          if (edge_count > target - 2)
+            error($sformatf("timed write to 0x%02h: edge %0d already past", arg[0], arg[2]));
+          while (edge_count < target - 2) @(negedge clk);
+          host_wr(arg[0][7:0], arg[1]);
+          if (last_write_edge != target || last_write_adr != arg[0][7:0])
+            error($sformatf(
+                  "timed write to 0x%02h accepted at E0 + %0d, not E0 + %0d",
+                  arg[0],
+                  last_write_edge - start_edge,
+                  arg[2]
+                  ));
+        end
+        C_STALLS: begin
+          host_rd(REG_STALL_CYCLES, data);
+          if (data != arg[0]) error($sformatf("STALL_CYCLES %0d, expected %0d", data, arg[0]));
         end
         default: begin
           $display("TEST FAILED: cmd %0d: unknown command %0d", cmd_index, op);
