@@ -1,0 +1,2 @@
+// herd_tam_misr bound checker (Verilator only), after rtl/misr.f
+sva/herd_tam_misr_sva.sv
