@@ -24,3 +24,5 @@ the top-level tests, then those of each companion block.
 .. include:: tp_tap.rst
 
 .. include:: tp_prpg.rst
+
+.. include:: tp_misr.rst

@@ -1,0 +1,797 @@
+// Chip-level testbench of herd_tam_misr (field self-test): one engine, the
+// PRPG in series on the TAM's forward path (USE_PRPG), N_TILES wrappers around
+// behavioural tiles with injectable stuck faults, TAM flops, a Wishbone pattern
+// memory, one host for each control slave, and the MISR on the wrappers' WPC
+// and, through MISR_LATENCY flops, their WPO. It runs the command stream the
+// reference model wrote into +rundir and tallies the located faulty tiles.
+module herd_tam_misr_chip_tb
+  import herd_tam_pkg::*;
+#(
+    parameter int N_TILES      = 16,
+    parameter int TAM_W        = 8,
+    parameter int CHAIN_LEN    = 256,
+    // Counts the PRPG's stage (when built in) and every other TAM flop.
+    parameter int TAM_LATENCY  = 1,
+    parameter int PRPG_W       = 32,
+    parameter int SIG_W        = 32,
+    parameter int MISR_LATENCY = 0,
+    parameter int USE_PRPG     = 1
+);
+
+  localparam int IN_W = 8;
+  localparam int OUT_W = 8;
+  localparam int MaxCells = 512;
+  localparam int MemWords = 8192;
+  localparam int ScriptCmds = 4096;
+  localparam int MaxErrors = 30;
+  localparam logic [7:0] RegStatus = 8'h0C;
+  localparam logic [7:0] MisrSigIndex = 8'h70;
+  localparam logic [7:0] MisrSigValue = 8'h74;
+  localparam logic [7:0] MisrFail0 = 8'h40;
+  localparam logic [7:0] MisrFail1 = 8'h44;
+  localparam logic [7:0] MisrOutlier0 = 8'h48;
+  localparam logic [7:0] MisrOutlier1 = 8'h4C;
+  localparam longint WatchdogEdges = 64'd20_000_000;
+  localparam logic [IN_W-1:0] InExclude = IN_W'(1) << (IN_W - 1);
+  localparam logic [OUT_W-1:0] OutExclude = OUT_W'(1) << (OUT_W - 1);
+  localparam logic [IN_W-1:0] InSafe = IN_W'(32'h5A5A_A5A5);
+  localparam logic [OUT_W-1:0] OutSafe = OUT_W'(32'h3C3C_C3C3);
+
+  // Script commands, numbered as in model/herd_tam_misr_model.py.
+  typedef enum int {
+    C_END       = 0,
+    C_CONFIG    = 1,
+    C_CHAIN     = 2,
+    C_SPLIT     = 3,
+    C_EWR       = 4,
+    C_ERD       = 5,
+    C_PWR       = 6,
+    C_PRD       = 7,
+    C_MWR       = 8,
+    C_MRD       = 9,
+    C_EWAITIDLE = 10,
+    C_EWAITIRQ  = 11,
+    C_PWAITIDLE = 12,
+    C_MWAITIRQ  = 13,
+    C_FAULTCLR  = 14,
+    C_FAULT     = 15,
+    C_MSIG      = 16,
+    C_MAPS      = 17,
+    C_TALLY     = 18,
+    C_FIGURE    = 19,
+    C_PRINT     = 20,
+    C_WAIT      = 21
+  } cmd_e;
+
+  // Fault kinds, as in model/herd_tam_model.py.
+  typedef enum int {
+    F_CELL  = 1,
+    F_LOGIC = 2,
+    F_OUT   = 3,
+    F_IN    = 4
+  } fault_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Chip nets
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  logic ectl_cyc;
+  logic ectl_stb;
+  logic ectl_we;
+  logic ectl_ack;
+  logic ectl_err;
+  logic ectl_stall;
+  logic [7:0] ectl_adr;
+  logic [31:0] ectl_dat_w;
+  logic [31:0] ectl_dat_r;
+  logic [3:0] ectl_sel;
+
+  logic pctl_cyc;
+  logic pctl_stb;
+  logic pctl_we;
+  logic pctl_ack;
+  logic pctl_err;
+  logic pctl_stall;
+  logic [7:0] pctl_adr;
+  logic [31:0] pctl_dat_w;
+  logic [31:0] pctl_dat_r;
+  logic [3:0] pctl_sel;
+
+  logic mctl_cyc;
+  logic mctl_stb;
+  logic mctl_we;
+  logic mctl_ack;
+  logic mctl_err;
+  logic mctl_stall;
+  logic [7:0] mctl_adr;
+  logic [31:0] mctl_dat_w;
+  logic [31:0] mctl_dat_r;
+  logic [3:0] mctl_sel;
+
+  logic pat_cyc;
+  logic pat_stb;
+  logic pat_we;
+  logic pat_ack;
+  logic pat_err;
+  logic pat_stall;
+  logic [31:0] pat_adr;
+  logic [31:0] pat_dat_w;
+  logic [31:0] pat_dat_r;
+  logic [3:0] pat_sel;
+
+  logic [TAM_W-1:0] eng_wpi;
+  wpc_t [N_TILES-1:0] eng_wpc;
+  logic [3*N_TILES-1:0] eng_wpc_bits;
+  logic [TAM_W-1:0] prpg_in_wpi;
+  logic [3*N_TILES-1:0] prpg_in_wpc;
+  logic [TAM_W-1:0] prpg_wpi;
+  logic [3*N_TILES-1:0] prpg_wpc_bits;
+  logic [TAM_W-1:0] tile_wpi;
+  logic [3*N_TILES-1:0] tile_wpc_bits;
+  wpc_t [N_TILES-1:0] tile_wpc;
+  logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
+  logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
+  logic [N_TILES-1:0][TAM_W-1:0] misr_wpo;
+  logic prpg_busy;
+  logic eng_irq;
+  logic misr_irq;
+
+  wsc_t eng_wsc;
+  wsc_t ext_wsc_idle;
+  logic eng_wsi;
+  logic eng_wso;
+  logic ext_wso;
+  logic [N_TILES:0] serial_chain;
+
+  logic [N_TILES-1:0][IN_W-1:0] chip_in;
+  logic [N_TILES-1:0][IN_W-1:0] core_in;
+  logic [N_TILES-1:0][OUT_W-1:0] chip_out;
+  logic [N_TILES-1:0][OUT_W-1:0] core_out;
+  logic [N_TILES-1:0] core_clk_en;
+  logic [N_TILES-1:0] core_scan_en;
+  logic [N_TILES-1:0][TAM_W-1:0] core_scan_in;
+  logic [N_TILES-1:0][TAM_W-1:0] core_scan_out;
+  logic [TAM_W-1:0][15:0] chain_len;
+  logic [1:0] tam_pre;
+  logic [1:0] tam_post;
+  logic [1:0] tam_ret;
+  logic [1:0] misr_depth;
+
+  // Fault vectors, flat and tile-major (bit tile * width + index).
+  logic [N_TILES*MaxCells-1:0] flt_cell_sa0;
+  logic [N_TILES*MaxCells-1:0] flt_cell_sa1;
+  logic [N_TILES*MaxCells-1:0] flt_logic_sa0;
+  logic [N_TILES*MaxCells-1:0] flt_logic_sa1;
+  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa0;
+  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa1;
+  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa0;
+  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa1;
+
+  assign eng_wpc_bits = eng_wpc;
+  assign tile_wpc = tile_wpc_bits;
+  assign ext_wsc_idle = WSC_IDLE;
+  assign misr_depth = 2'(MISR_LATENCY);
+
+  // Reset is released first, in the clock's own process: a falling clock at
+  // time 0 (from a random initial 1) must not meet a random reset value.
+  initial begin
+    rst_n = 1'b1;
+    clk   = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // The chip
+  // ---------------------------------------------------------------------------
+  herd_tam_engine #(
+      .N_TILES    (N_TILES),
+      .TAM_W      (TAM_W),
+      .CHAIN_LEN  (CHAIN_LEN),
+      .TAM_LATENCY(TAM_LATENCY)
+  ) u_engine (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_cyc_i  (ectl_cyc),
+      .ctl_stb_i  (ectl_stb),
+      .ctl_we_i   (ectl_we),
+      .ctl_adr_i  (ectl_adr),
+      .ctl_dat_i  (ectl_dat_w),
+      .ctl_sel_i  (ectl_sel),
+      .ctl_dat_o  (ectl_dat_r),
+      .ctl_ack_o  (ectl_ack),
+      .ctl_err_o  (ectl_err),
+      .ctl_stall_o(ectl_stall),
+      .pat_cyc_o  (pat_cyc),
+      .pat_stb_o  (pat_stb),
+      .pat_we_o   (pat_we),
+      .pat_adr_o  (pat_adr),
+      .pat_sel_o  (pat_sel),
+      .pat_dat_o  (pat_dat_w),
+      .pat_dat_i  (pat_dat_r),
+      .pat_ack_i  (pat_ack),
+      .pat_err_i  (pat_err),
+      .pat_stall_i(pat_stall),
+      .wpi_o      (eng_wpi),
+      .wpc_o      (eng_wpc),
+      .wpo_i      (eng_wpo),
+      .wsc_o      (eng_wsc),
+      .wsi_o      (eng_wsi),
+      .wso_i      (eng_wso),
+      .ext_wsc_i  (ext_wsc_idle),
+      .ext_wsi_i  (1'b0),
+      .ext_wso_o  (ext_wso),
+      .irq_o      (eng_irq)
+  );
+
+  tam_pipe #(
+      .WIDTH(TAM_W + 3 * N_TILES)
+  ) u_tam_pre (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_pre),
+      .data_i ({eng_wpi, eng_wpc_bits}),
+      .data_o ({prpg_in_wpi, prpg_in_wpc})
+  );
+
+  if (USE_PRPG != 0) begin : g_prpg
+    wpc_t [N_TILES-1:0] prpg_wpc;
+    logic prpg_irq;
+
+    assign prpg_wpc_bits = prpg_wpc;
+
+    herd_tam_prpg #(
+        .N_TILES  (N_TILES),
+        .TAM_W    (TAM_W),
+        .CHAIN_LEN(CHAIN_LEN),
+        .PRPG_W   (PRPG_W)
+    ) u_prpg (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .ctl_cyc_i  (pctl_cyc),
+        .ctl_stb_i  (pctl_stb),
+        .ctl_we_i   (pctl_we),
+        .ctl_adr_i  (pctl_adr),
+        .ctl_dat_i  (pctl_dat_w),
+        .ctl_sel_i  (pctl_sel),
+        .ctl_dat_o  (pctl_dat_r),
+        .ctl_ack_o  (pctl_ack),
+        .ctl_err_o  (pctl_err),
+        .ctl_stall_o(pctl_stall),
+        .eng_wpi_i  (prpg_in_wpi),
+        .eng_wpc_i  (prpg_in_wpc),
+        // Software starts the PRPG only after reading the engine idle.
+        .eng_busy_i (1'b0),
+        .wpi_o      (prpg_wpi),
+        .wpc_o      (prpg_wpc),
+        .run_busy_o (prpg_busy),
+        .irq_o      (prpg_irq)
+    );
+  end else begin : g_no_prpg
+    assign prpg_wpi = prpg_in_wpi;
+    assign prpg_wpc_bits = prpg_in_wpc;
+    assign prpg_busy = 1'b0;
+    assign pctl_dat_r = 32'h0;
+    assign pctl_ack = 1'b0;
+    assign pctl_err = 1'b0;
+    assign pctl_stall = 1'b0;
+  end
+
+  tam_pipe #(
+      .WIDTH(TAM_W + 3 * N_TILES)
+  ) u_tam_post (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_post),
+      .data_i ({prpg_wpi, prpg_wpc_bits}),
+      .data_o ({tile_wpi, tile_wpc_bits})
+  );
+
+  tam_pipe #(
+      .WIDTH(TAM_W * N_TILES)
+  ) u_tam_return (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(tam_ret),
+      .data_i (tile_wpo),
+      .data_o (eng_wpo)
+  );
+
+  // The MISR's own return flops: it taps WPC at the wrappers, so its
+  // MISR_LATENCY is the number of flops between the wrappers' WPO and it.
+  tam_pipe #(
+      .WIDTH(TAM_W * N_TILES)
+  ) u_misr_return (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .depth_i(misr_depth),
+      .data_i (tile_wpo),
+      .data_o (misr_wpo)
+  );
+
+  herd_tam_misr #(
+      .N_TILES     (N_TILES),
+      .TAM_W       (TAM_W),
+      .SIG_W       (SIG_W),
+      .MISR_LATENCY(MISR_LATENCY)
+  ) u_misr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ctl_cyc_i  (mctl_cyc),
+      .ctl_stb_i  (mctl_stb),
+      .ctl_we_i   (mctl_we),
+      .ctl_adr_i  (mctl_adr),
+      .ctl_dat_i  (mctl_dat_w),
+      .ctl_sel_i  (mctl_sel),
+      .ctl_dat_o  (mctl_dat_r),
+      .ctl_ack_o  (mctl_ack),
+      .ctl_err_o  (mctl_err),
+      .ctl_stall_o(mctl_stall),
+      .wpc_i      (tile_wpc),
+      .wpo_i      (misr_wpo),
+      .irq_o      (misr_irq)
+  );
+
+  wb_host u_ehost (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_o  (ectl_cyc),
+      .stb_o  (ectl_stb),
+      .we_o   (ectl_we),
+      .adr_o  (ectl_adr),
+      .dat_o  (ectl_dat_w),
+      .sel_o  (ectl_sel),
+      .dat_i  (ectl_dat_r),
+      .ack_i  (ectl_ack),
+      .err_i  (ectl_err),
+      .stall_i(ectl_stall)
+  );
+
+  wb_host u_phost (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_o  (pctl_cyc),
+      .stb_o  (pctl_stb),
+      .we_o   (pctl_we),
+      .adr_o  (pctl_adr),
+      .dat_o  (pctl_dat_w),
+      .sel_o  (pctl_sel),
+      .dat_i  (pctl_dat_r),
+      .ack_i  (pctl_ack),
+      .err_i  (pctl_err),
+      .stall_i(pctl_stall)
+  );
+
+  wb_host u_mhost (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_o  (mctl_cyc),
+      .stb_o  (mctl_stb),
+      .we_o   (mctl_we),
+      .adr_o  (mctl_adr),
+      .dat_o  (mctl_dat_w),
+      .sel_o  (mctl_sel),
+      .dat_i  (mctl_dat_r),
+      .ack_i  (mctl_ack),
+      .err_i  (mctl_err),
+      .stall_i(mctl_stall)
+  );
+
+  wb_pattern_mem #(
+      .WORDS(MemWords)
+  ) u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cyc_i  (pat_cyc),
+      .stb_i  (pat_stb),
+      .we_i   (pat_we),
+      .adr_i  (pat_adr),
+      .sel_i  (pat_sel),
+      .dat_i  (pat_dat_w),
+      .dat_o  (pat_dat_r),
+      .ack_o  (pat_ack),
+      .err_o  (pat_err),
+      .stall_o(pat_stall)
+  );
+
+  assign serial_chain[0] = eng_wsi;
+  assign eng_wso = serial_chain[N_TILES];
+
+  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_tile
+    herd_tam_wrapper #(
+        .TAM_W      (TAM_W),
+        .IN_W       (IN_W),
+        .OUT_W      (OUT_W),
+        .IN_EXCLUDE (InExclude),
+        .OUT_EXCLUDE(OutExclude),
+        .IN_SAFE    (InSafe),
+        .OUT_SAFE   (OutSafe)
+    ) u_wrapper (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .wsc_i             (eng_wsc),
+        .wsi_i             (serial_chain[tile]),
+        .wso_o             (serial_chain[tile+1]),
+        .wpc_i             (tile_wpc[tile]),
+        .wpi_i             (tile_wpi),
+        .wpo_o             (tile_wpo[tile]),
+        .chip_wrp_func_i   (chip_in[tile]),
+        .wrp_chip_func_o   (chip_out[tile]),
+        .wrp_core_func_o   (core_in[tile]),
+        .core_wrp_func_i   (core_out[tile]),
+        .wrp_core_clk_en_o (core_clk_en[tile]),
+        .wrp_core_scan_en_o(core_scan_en[tile]),
+        .wrp_core_scan_o   (core_scan_in[tile]),
+        .core_wrp_scan_i   (core_scan_out[tile])
+    );
+
+    tile_model #(
+        .IN_W     (IN_W),
+        .OUT_W    (OUT_W),
+        .TAM_W    (TAM_W),
+        .MAX_CELLS(MaxCells)
+    ) u_tile (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .core_func_i    (core_in[tile]),
+        .core_func_o    (core_out[tile]),
+        .clk_en_i       (core_clk_en[tile]),
+        .scan_en_i      (core_scan_en[tile]),
+        .scan_i         (core_scan_in[tile]),
+        .scan_o         (core_scan_out[tile]),
+        .chain_len_i    (chain_len),
+        .flt_cell_sa0_i (flt_cell_sa0[tile*MaxCells+:MaxCells]),
+        .flt_cell_sa1_i (flt_cell_sa1[tile*MaxCells+:MaxCells]),
+        .flt_logic_sa0_i(flt_logic_sa0[tile*MaxCells+:MaxCells]),
+        .flt_logic_sa1_i(flt_logic_sa1[tile*MaxCells+:MaxCells]),
+        .flt_out_sa0_i  (flt_out_sa0[tile*(OUT_W-1)+:OUT_W-1]),
+        .flt_out_sa1_i  (flt_out_sa1[tile*(OUT_W-1)+:OUT_W-1]),
+        .flt_in_sa0_i   (flt_in_sa0[tile*(IN_W-1)+:IN_W-1]),
+        .flt_in_sa1_i   (flt_in_sa1[tile*(IN_W-1)+:IN_W-1])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command interpreter
+  // ---------------------------------------------------------------------------
+  longint edge_count = 0;
+  int errors = 0;
+  int cmd_index = 0;
+  logic [31:0] script[5*ScriptCmds];
+  string rundir;
+  logic [63:0] misr_fail_map;
+  logic [63:0] misr_outlier_map;
+  // Tallies per source (0 PRPG, 1 engine): faulty tiles the model says are
+  // observed, of them located (outlier and golden fail), faulty tiles the
+  // model says are not observed, fault-free tiles flagged, tiles checked.
+  int observed_count[2];
+  int located_count[2];
+  int unobserved_count[2];
+  int false_flag_count[2];
+  int good_count[2];
+  int sigs_checked = 0;
+  int figures = 0;
+
+  task automatic error(input string what);
+    errors++;
+    if (errors <= MaxErrors) $display("TEST FAILED: cmd %0d: %s", cmd_index, what);
+  endtask
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (edge_count > WatchdogEdges) begin
+      $display("TEST FAILED: watchdog after %0d clocks (cmd %0d)", edge_count, cmd_index);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic clear_faults();
+    flt_cell_sa0  = '0;
+    flt_cell_sa1  = '0;
+    flt_logic_sa0 = '0;
+    flt_logic_sa1 = '0;
+    flt_out_sa0   = '0;
+    flt_out_sa1   = '0;
+    flt_in_sa0    = '0;
+    flt_in_sa1    = '0;
+  endtask
+
+  task automatic add_fault(input int tile, input int kind, input int index, input bit value);
+    int cell_bit;
+    int out_bit;
+    int in_bit;
+    if (tile >= N_TILES) begin
+      error($sformatf("fault on tile %0d beyond N_TILES", tile));
+      return;
+    end
+    cell_bit = tile * MaxCells + index;
+    out_bit  = tile * (OUT_W - 1) + index;
+    in_bit   = tile * (IN_W - 1) + index;
+    case (kind)
+      F_CELL: begin
+        if (value) flt_cell_sa1[cell_bit] = 1'b1;
+        else flt_cell_sa0[cell_bit] = 1'b1;
+      end
+      F_LOGIC: begin
+        if (value) flt_logic_sa1[cell_bit] = 1'b1;
+        else flt_logic_sa0[cell_bit] = 1'b1;
+      end
+      F_OUT: begin
+        if (value) flt_out_sa1[out_bit] = 1'b1;
+        else flt_out_sa0[out_bit] = 1'b1;
+      end
+      F_IN: begin
+        if (value) flt_in_sa1[in_bit] = 1'b1;
+        else flt_in_sa0[in_bit] = 1'b1;
+      end
+      default: error($sformatf("unknown fault kind %0d", kind));
+    endcase
+  endtask
+
+  task automatic host_write(input int which, input logic [7:0] adr, input logic [31:0] data);
+    bit err;
+    case (which)
+      0: u_ehost.write(adr, data, err);
+      1: u_phost.write(adr, data, err);
+      default: u_mhost.write(adr, data, err);
+    endcase
+    if (err) error($sformatf("write 0x%02h on slave %0d got ERR", adr, which));
+  endtask
+
+  task automatic host_read(input int which, input logic [7:0] adr, output logic [31:0] data);
+    bit err;
+    case (which)
+      0: u_ehost.read(adr, data, err);
+      1: u_phost.read(adr, data, err);
+      default: u_mhost.read(adr, data, err);
+    endcase
+    if (err) error($sformatf("read 0x%02h on slave %0d got ERR", adr, which));
+  endtask
+
+  function automatic string slave_name(input int which);
+    case (which)
+      0: return "engine";
+      1: return "PRPG";
+      default: return "MISR";
+    endcase
+  endfunction
+
+  task automatic check_read(input int which, input logic [31:0] adr, input logic [31:0] want,
+                            input logic [31:0] mask);
+    logic [31:0] data;
+    host_read(which, adr[7:0], data);
+    if ((data & mask) !== (want & mask))
+      error($sformatf(
+            "%s read 0x%02h = 0x%08h, model 0x%08h (mask 0x%08h)",
+            slave_name(
+                which
+            ),
+            adr[7:0],
+            data,
+            want,
+            mask
+            ));
+  endtask
+
+  task automatic wait_clocks_until_irq(input logic which_misr, input int limit, input string what);
+    int waited;
+    waited = 0;
+    while ((which_misr ? misr_irq : eng_irq) !== 1'b1 && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if ((which_misr ? misr_irq : eng_irq) !== 1'b1) begin
+      $display("TEST FAILED: cmd %0d: no %s interrupt within %0d clocks", cmd_index, what, limit);
+      $fatal(1, "no interrupt");
+    end
+    @(posedge clk);
+  endtask
+
+  task automatic tally(input int tile, input int cls, input int source);
+    bit failed;
+    bit outlier;
+    failed  = misr_fail_map[tile];
+    outlier = misr_outlier_map[tile];
+    case (cls)
+      0: begin
+        good_count[source]++;
+        if (failed || outlier) begin
+          false_flag_count[source]++;
+          error($sformatf("fault-free tile %0d flagged (fail %b, outlier %b)", tile, failed, outlier
+                ));
+        end
+      end
+      1: begin
+        observed_count[source]++;
+        if (failed && outlier) located_count[source]++;
+        else
+          error($sformatf(
+                "faulty tile %0d, observed by the model, not located (fail %b, outlier %b)",
+                tile,
+                failed,
+                outlier
+                ));
+      end
+      default: begin
+        unobserved_count[source]++;
+        if (failed || outlier)
+          error($sformatf(
+                "faulty tile %0d, unobservable by the model, flagged (fail %b, outlier %b)",
+                tile,
+                failed,
+                outlier
+                ));
+      end
+    endcase
+  endtask
+
+  task automatic figure(input int source);
+    string name;
+    real   share;
+    name = (source == 0) ? "prpg" : "engine";
+    share = (observed_count[source] == 0) ? 0.0 :
+        100.0 * real'(located_count[source]) / real'(observed_count[source]);
+    // One stuck fault per faulty tile: faults and faulty tiles count alike.
+    $display(
+        "FIGURE: misr_%s_faults_located_n%0d = %0.1f%% (%0d of %0d seeded faults the model observes, one per faulty tile, are outliers and fail the golden compare; %0d seeded faults unobservable by the model; %0d of %0d fault-free tiles flagged)",
+        name, N_TILES, share, located_count[source], observed_count[source],
+        unobserved_count[source], false_flag_count[source], good_count[source]);
+    figures++;
+    if (observed_count[source] == 0) error("no observable fault in the figure");
+  endtask
+
+  task automatic run_script();
+    cmd_e op;
+    logic [31:0] arg[4];
+    logic [31:0] data;
+    bit found_end;
+    found_end = 1'b0;
+    for (cmd_index = 0; cmd_index < ScriptCmds; cmd_index++) begin
+      if ($isunknown(script[5*cmd_index])) begin
+        error("script ends without END");
+        break;
+      end
+      op = cmd_e'(script[5*cmd_index]);
+      for (int i = 0; i < 4; i++) arg[i] = script[5*cmd_index+1+i];
+      case (op)
+        C_END: begin
+          found_end = 1'b1;
+          break;
+        end
+        C_CONFIG: begin
+          if (arg[0] != N_TILES || arg[1] != TAM_W || arg[2] != CHAIN_LEN ||
+              arg[3][7:0] != TAM_LATENCY || arg[3][15:8] != PRPG_W ||
+              arg[3][23:16] != MISR_LATENCY || arg[3][29:24] != SIG_W ||
+              arg[3][31] != (USE_PRPG != 0)) begin
+            $display("TEST FAILED: the script is for other parameters");
+            $fatal(1, "parameter mismatch");
+          end
+        end
+        C_CHAIN: chain_len[arg[0]] = arg[1][15:0];
+        C_SPLIT: begin
+          if (int'(arg[0]) + (USE_PRPG != 0 ? 1 : 0) + int'(arg[1]) + int'(arg[2]) != TAM_LATENCY)
+          begin
+            $display("TEST FAILED: TAM flops do not add up to TAM_LATENCY");
+            $fatal(1, "TAM split");
+          end
+          tam_pre  = arg[0][1:0];
+          tam_post = arg[1][1:0];
+          tam_ret  = arg[2][1:0];
+        end
+        C_EWR: host_write(0, arg[0][7:0], arg[1]);
+        C_ERD: check_read(0, arg[0], arg[1], arg[2]);
+        C_PWR: host_write(1, arg[0][7:0], arg[1]);
+        C_PRD: check_read(1, arg[0], arg[1], arg[2]);
+        C_MWR: host_write(2, arg[0][7:0], arg[1]);
+        C_MRD: check_read(2, arg[0], arg[1], arg[2]);
+        C_EWAITIDLE: begin
+          int waited;
+          waited = 0;
+          do begin
+            host_read(0, RegStatus, data);
+            waited += 3;
+          end while ((data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) && waited < int'(arg[0]));
+          if (data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) begin
+            $display("TEST FAILED: cmd %0d: engine still busy", cmd_index);
+            $fatal(1, "engine busy");
+          end
+        end
+        C_EWAITIRQ: wait_clocks_until_irq(1'b0, int'(arg[0]), "engine");
+        C_MWAITIRQ: wait_clocks_until_irq(1'b1, int'(arg[0]), "MISR");
+        C_PWAITIDLE: begin
+          int waited;
+          waited = 0;
+          while (prpg_busy !== 1'b0 && waited < int'(arg[0])) begin
+            @(negedge clk);
+            waited++;
+          end
+          if (prpg_busy !== 1'b0) begin
+            $display("TEST FAILED: cmd %0d: the PRPG run did not end", cmd_index);
+            $fatal(1, "PRPG busy");
+          end
+          @(posedge clk);
+        end
+        C_FAULTCLR: clear_faults();
+        C_FAULT: add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0]);
+        C_MSIG: begin
+          host_write(2, MisrSigIndex, arg[0]);
+          host_read(2, MisrSigValue, data);
+          sigs_checked++;
+          if (data !== arg[1])
+            error($sformatf("tile %0d signature 0x%08h, model 0x%08h", arg[0], data, arg[1]));
+        end
+        C_MAPS: begin
+          host_read(2, MisrFail0, data);
+          misr_fail_map[31:0] = data;
+          host_read(2, MisrFail1, data);
+          misr_fail_map[63:32] = data;
+          host_read(2, MisrOutlier0, data);
+          misr_outlier_map[31:0] = data;
+          host_read(2, MisrOutlier1, data);
+          misr_outlier_map[63:32] = data;
+        end
+        C_TALLY: tally(int'(arg[0]), int'(arg[1]), int'(arg[2]));
+        C_FIGURE: figure(int'(arg[0]));
+        C_PRINT: $display("cmd %0d: script step %0d at clock %0d", cmd_index, arg[0], edge_count);
+        C_WAIT: repeat (int'(arg[0])) @(posedge clk);
+        default: error($sformatf("unknown command %0d", op));
+      endcase
+    end
+    if (!found_end) error("no END command");
+  endtask
+
+  initial begin
+    // Reset falls just after time 0, so that it acts on the random initial
+    // state before the first clock edge.
+    #1 rst_n = 1'b0;
+    tam_pre   = 2'd0;
+    tam_post  = 2'd0;
+    tam_ret   = 2'd0;
+    chain_len = '0;
+    clear_faults();
+    for (int source = 0; source < 2; source++) begin
+      observed_count[source] = 0;
+      located_count[source] = 0;
+      unobserved_count[source] = 0;
+      false_flag_count[source] = 0;
+      good_count[source] = 0;
+    end
+    for (int tile = 0; tile < N_TILES; tile++) chip_in[tile] = IN_W'(32'hC3 + 7 * tile);
+    if (!$value$plusargs("rundir=%s", rundir)) begin
+      $display("TEST FAILED: no +rundir");
+      $fatal(1, "no rundir");
+    end
+    for (int i = 0; i < 5 * ScriptCmds; i++) script[i] = 'x;
+    $readmemh({rundir, "/script.hex"}, script);
+    if ($isunknown(script[0])) begin
+      $display("TEST FAILED: script.hex missing in %s", rundir);
+      $fatal(1, "no input files");
+    end
+    u_mem.base = 32'h0;
+    u_mem.load({rundir, "/mem.hex"});
+    // The script's first commands set the chains and the TAM split before
+    // reset is released.
+    for (cmd_index = 0; cmd_index < 3 + TAM_W; cmd_index++) begin
+      if (script[5*cmd_index] == C_CHAIN)
+        chain_len[script[5*cmd_index+1]] = script[5*cmd_index+2][15:0];
+      if (script[5*cmd_index] == C_SPLIT) begin
+        tam_pre  = script[5*cmd_index+1][1:0];
+        tam_post = script[5*cmd_index+2][1:0];
+        tam_ret  = script[5*cmd_index+3][1:0];
+      end
+    end
+    repeat (4) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    run_script();
+    repeat (5) @(posedge clk);
+    $display("%0d signatures checked, %0d figures", sigs_checked, figures);
+    if (errors == 0 && sigs_checked > 0 && figures > 0) $display("TEST PASSED");
+    else if (errors == 0) $display("TEST FAILED: nothing was checked");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
