@@ -26,3 +26,5 @@ the top-level tests, then those of each companion block.
 .. include:: tp_prpg.rst
 
 .. include:: tp_misr.rst
+
+.. include:: tp_coverage.rst

@@ -20,7 +20,32 @@ REPO = Path(__file__).resolve().parent.parent
 # Build and run folders live under OUT (--out), so that runs in parallel
 # checkouts of the same tree can keep apart.
 OUT = REPO / "build"
+# Coverage mode (--coverage): Verilator builds with line and user coverage in
+# sim/verilator-cov, runs in run/verilator-cov, each writing coverage.dat in
+# its run folder.
+COVERAGE = False
+COVERAGE_KIND = "verilator-cov"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DAT = "coverage.dat"
+# Coverage runs start from zeros, not from random state: before the first
+# reset edge a random state word would run a full case statement's default
+# once, and count an arm that no operation reaches.
+COVERAGE_INIT = "0"
+# Only the design and the cover-point modules are instrumented: counters in
+# the testbenches and the assertion checkers would slow the builds and count
+# nothing the figures use.
+COVERAGE_VLT = """`verilator_config
+coverage_off -file "*tb/*"
+coverage_off -file "*sva/*_sva.sv"
+"""
+# The cover-point modules bind to a top; a coverage build whose sources hold
+# that top gets its cover module after them.
+COVERAGE_BINDS = {"rtl/herd_tam_engine.sv": "sva/herd_tam_engine_cov.sv",
+                  "rtl/herd_tam_wrapper.sv": "sva/herd_tam_wrapper_cov.sv"}
 EXPECTED_MANIFESTS = ("unit_wrapper.tests", "unit_engine.tests", "top.tests")
+# The suite of the engine and the wrapper that make coverage measures; a
+# companion block's manifest measures its own top.
+COVERAGE_MANIFESTS = EXPECTED_MANIFESTS + ("unit_cov.tests",)
 KEYS = ("name", "top", "src", "vsrc", "param", "plus", "sims", "pre",
         "timeout", "xfail")
 SIMS = ("verilator", "icarus")
@@ -133,6 +158,10 @@ def read_manifests():
     return tests, errors, notes
 
 
+def coverage_manifests():
+    return {f"tests/{name}" for name in COVERAGE_MANIFESTS}
+
+
 def expand_list(entries, seen=()):
     """Source entries with .f lists expanded, paths relative to the root."""
     files = []
@@ -183,8 +212,10 @@ class Build:
     def __init__(self, sim, test):
         self.sim, self.top, self.params = sim, test["top"], test["param"]
         self.sources = test["src"] + (test["vsrc"] if sim == "verilator" else [])
-        key = repr((sim, self.top, self.sources, self.params)).encode()
-        self.dir = (OUT / "sim" / sim /
+        self.coverage = COVERAGE and sim == "verilator"
+        self.kind = COVERAGE_KIND if self.coverage else sim
+        key = repr((self.kind, self.top, self.sources, self.params)).encode()
+        self.dir = (OUT / "sim" / self.kind /
                     f"{self.top}_{hashlib.sha1(key).hexdigest()[:10]}")
         self.ok, self.seconds, self.error = False, 0.0, ""
 
@@ -199,9 +230,16 @@ class Build:
                 log.write(f"{err}\n")
                 self.error = str(err)
                 return self
+            if self.coverage:
+                files += [cov for top, cov in COVERAGE_BINDS.items()
+                          if top in files and cov not in files]
             (self.dir / "sources.f").write_text("\n".join(files) + "\n")
             if self.sim == "verilator":
-                cmd = (["verilator"] + VERILATOR_FLAGS +
+                cover = []
+                if self.coverage:
+                    (self.dir / "coverage.vlt").write_text(COVERAGE_VLT)
+                    cover = COVERAGE_FLAGS + [str(self.dir / "coverage.vlt")]
+                cmd = (["verilator"] + VERILATOR_FLAGS + cover +
                        ["--top-module", self.top] +
                        [f"-G{p}" for p in self.params] +
                        ["-f", str(self.dir / "sources.f"), "--Mdir",
@@ -230,12 +268,12 @@ def run_test(test, sim, build):
     except Exception as err:  # pylint: disable=broad-except
         return {"test": test, "sim": sim, "ok": False, "seconds": 0.0,
                 "reason": f"runner error: {err!r}", "figures": [],
-                "log": OUT / "run" / sim / test["name"] / "log.txt"}
+                "log": OUT / "run" / build.kind / test["name"] / "log.txt"}
 
 
 def run_one(test, sim, build):
     """Pre command and simulation of one test; returns a result dict."""
-    rundir = OUT / "run" / sim / test["name"]
+    rundir = OUT / "run" / build.kind / test["name"]
     shutil.rmtree(rundir, ignore_errors=True)
     rundir.mkdir(parents=True)
     log_path = rundir / "log.txt"
@@ -260,8 +298,12 @@ def run_one(test, sim, build):
                     else [f"+seed={seed}"]
                 plus += [f"+{p}" for p in test["plus"]]
                 if sim == "verilator":
-                    cmd = [str(build.dir / "sim"), "+verilator+rand+reset+2",
+                    cmd = [str(build.dir / "sim"), "+verilator+rand+reset+" +
+                           (COVERAGE_INIT if build.coverage else "2"),
                            f"+verilator+seed+{seed}"] + plus
+                    if build.coverage:
+                        cmd.append("+verilator+coverage+file+" +
+                                   str(rundir / COVERAGE_DAT))
                 else:
                     cmd = ["vvp", "-n", str(build.dir / "sim.vvp")] + plus
                 log.write(SIM_MARK)
@@ -278,6 +320,8 @@ def run_one(test, sim, build):
                     reason = "error line"
                 elif not any(l.startswith("TEST PASSED") for l in lines):
                     reason = "no TEST PASSED line"
+                elif build.coverage and not (rundir / COVERAGE_DAT).is_file():
+                    reason = f"no coverage data file {COVERAGE_DAT}"
                 if bad:
                     reason += f": {bad[0].strip()[:160]}"
     seconds = time.monotonic() - start
@@ -303,9 +347,18 @@ def main():
                         help="checks failed elsewhere, added to the closing line")
     parser.add_argument("--out", default="build",
                         help="folder for builds and runs (default: build)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only, built with line and user coverage "
+                        f"in sim/{COVERAGE_KIND}; each run writes {COVERAGE_DAT} "
+                        f"in its folder run/{COVERAGE_KIND}/<test>")
     args = parser.parse_args()
-    global OUT  # pylint: disable=global-statement
+    global OUT, COVERAGE  # pylint: disable=global-statement
     OUT = (REPO / args.out).resolve()
+    COVERAGE = args.coverage
+    if COVERAGE and args.sim == "icarus":
+        parser.error("--coverage runs Verilator only")
+    if COVERAGE:
+        args.sim = "verilator"
     jobs = max(1, args.j)
 
     tests, errors, notes = read_manifests()
@@ -314,7 +367,8 @@ def main():
     for error in errors:
         print(f"FAIL manifest {error}")
     pairs = [(t, s) for t in tests if args.k in t["name"] for s in t["sims"]
-             if args.sim in (None, s)]
+             if args.sim in (None, s) and
+             (not COVERAGE or t["manifest"] in coverage_manifests())]
     if args.list:
         for test, sim in pairs:
             print(f"{test['name']} {sim} {test['top']} ({test['manifest']})")

@@ -1644,6 +1644,7 @@ module tb_engine_seq #(
     check_reset_values("reset_after_fetch_abort");
     begin
       logic [31:0] stall_cycles;
+      logic [31:0] fail_map;
       int polls;
       wr(REG_SER_CMD, 32'h2);  // wrapper reset: SER_CMD reads back its value
       clocks(10);
@@ -1663,11 +1664,15 @@ module tb_engine_seq #(
       start_run(32'h0000_C000, 3, 6, 1'b1, all_tiles);
       wr(REG_CTRL, 32'h1 << CTRL_START);  // refused: START_BUSY
       polls = 0;
+      // Tile 1's first failing compare waits for a record whose random mask
+      // compares a lane, which at TAM_W 1 can take several beats.
       do begin
         clocks(N_TILES);
         rd(REG_STALL_CYCLES, stall_cycles);
+        rd(REG_FAIL_MAP0, fail_map);
         polls++;
-      end while ((stall_cycles == 0 || log_count < 3 * N_TILES) && polls < 200);
+      end while ((stall_cycles == 0 || log_count < 3 * N_TILES || fail_map == 32'h0) &&
+                 polls < 200);
       rd(REG_STATUS, data);
       checks++;
       if (!data[STATUS_RUN_BUSY]) fail_now("reset_mid_run: the run is not busy before the reset");
