@@ -6,10 +6,11 @@ export DESIGN_NAME     = herd_tam_misr
 export DESIGN_NICKNAME = herd_tam_misr
 HERD_TAM_FLIST := misr.f
 
-# About 1,100 flops (half of them the 512-bit signature RAM, most of the
-# rest the register file, the configuration latched at ARM and the vote)
-# and some 270 pins: a 340 um core holds them at under half its area, with
-# room for the two read muxes of the RAM and the pins on the edges.
+# Synthesis gives about 4,000 cells and 52,000 um2, three fifths of it in
+# about 1,100 flops (half of them the 512-bit signature RAM, most of the rest
+# the register file, the configuration latched at ARM and the vote); a 340 um
+# core holds them at 45% before buffering and about 54% after, with room for
+# the RAM's two read muxes and some 270 pins on the edges.
 export DIE_AREA  = 0 0 360 360
 export CORE_AREA = 10 10 350 350
 
