@@ -46,14 +46,14 @@ module herd_tam_wbr #(
   function automatic int unsigned in_cells_below(int unsigned bit_idx);
     in_cells_below = 0;
     for (int unsigned i = 0; i < bit_idx; i++) begin
-      if (!IN_EXCLUDE[i]) in_cells_below++;
+      in_cells_below += int'(!IN_EXCLUDE[i]);
     end
   endfunction
 
   function automatic int unsigned out_cells_below(int unsigned bit_idx);
     out_cells_below = 0;
     for (int unsigned i = 0; i < bit_idx; i++) begin
-      if (!OUT_EXCLUDE[i]) out_cells_below++;
+      out_cells_below += int'(!OUT_EXCLUDE[i]);
     end
   endfunction
 

@@ -24,7 +24,7 @@ module herd_tam_wir
   // Every opcode without an instruction of its own, including those held for
   // the later companions, acts as BYPASS.
   function automatic wir_mode_t op_mode(logic [WIR_W-1:0] op);
-    case (wir_op_e'(op))
+    unique case (wir_op_e'(op))
       OP_NORMAL:  op_mode = MODE_NORMAL;
       OP_INTEST:  op_mode = MODE_INTEST;
       OP_EXTEST:  op_mode = MODE_EXTEST;

@@ -272,7 +272,7 @@ module herd_tam_prpg_sva
   assert property (@(posedge clk) disable iff (sva_off) gen_state != '0)
   else $error("prpg: LFSR state is zero");
 
-  // The write data and address bits not used above are part of the bus.
+  // The byte-offset bits of the address are part of the bus, not of the map.
   logic unused_sva_inputs;
   assign unused_sva_inputs = ^{ctl_adr_i[1:0]};
 

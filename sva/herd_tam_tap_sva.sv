@@ -187,7 +187,7 @@ module herd_tam_tap_sva
   // ---------------------------------------------------------------------------
   a_tdo_oe_window :
   assert property (@(posedge clk) disable iff (sva_off) tdo_oe_o |-> sva_tdo_window)
-  else $error("tap: TDO enabled outside Shift-IR and Shift-DR");
+  else $error("tap: TDO enabled outside Shift-xR and the Exit1-xR after it");
 
   a_tdo_oe_at_fall :
   assert property (@(posedge clk) disable iff (sva_off) tck_fall |=> (tdo_oe_o == $past(
