@@ -20,7 +20,6 @@ module herd_tam_misr_chip_tb
 
   localparam int IN_W = 8;
   localparam int OUT_W = 8;
-  localparam int MaxCells = 512;
   localparam int MemWords = 8192;
   localparam int ScriptCmds = 4096;
   localparam int MaxErrors = 30;
@@ -32,10 +31,6 @@ module herd_tam_misr_chip_tb
   localparam logic [7:0] MisrOutlier0 = 8'h48;
   localparam logic [7:0] MisrOutlier1 = 8'h4C;
   localparam longint WatchdogEdges = 64'd20_000_000;
-  localparam logic [IN_W-1:0] InExclude = IN_W'(1) << (IN_W - 1);
-  localparam logic [OUT_W-1:0] OutExclude = OUT_W'(1) << (OUT_W - 1);
-  localparam logic [IN_W-1:0] InSafe = IN_W'(32'h5A5A_A5A5);
-  localparam logic [OUT_W-1:0] OutSafe = OUT_W'(32'h3C3C_C3C3);
 
   // Script commands, numbered as in model/herd_tam_misr_model.py.
   typedef enum int {
@@ -62,14 +57,6 @@ module herd_tam_misr_chip_tb
     C_PRINT     = 20,
     C_WAIT      = 21
   } cmd_e;
-
-  // Fault kinds, as in model/herd_tam_model.py.
-  typedef enum int {
-    F_CELL  = 1,
-    F_LOGIC = 2,
-    F_OUT   = 3,
-    F_IN    = 4
-  } fault_kind_e;
 
   // ---------------------------------------------------------------------------
   // Chip nets
@@ -128,8 +115,6 @@ module herd_tam_misr_chip_tb
   logic [3*N_TILES-1:0] prpg_in_wpc;
   logic [TAM_W-1:0] prpg_wpi;
   logic [3*N_TILES-1:0] prpg_wpc_bits;
-  logic [TAM_W-1:0] tile_wpi;
-  logic [3*N_TILES-1:0] tile_wpc_bits;
   wpc_t [N_TILES-1:0] tile_wpc;
   logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
   logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
@@ -143,36 +128,17 @@ module herd_tam_misr_chip_tb
   logic eng_wsi;
   logic eng_wso;
   logic ext_wso;
-  logic [N_TILES:0] serial_chain;
 
   logic [N_TILES-1:0][IN_W-1:0] chip_in;
-  logic [N_TILES-1:0][IN_W-1:0] core_in;
-  logic [N_TILES-1:0][OUT_W-1:0] chip_out;
-  logic [N_TILES-1:0][OUT_W-1:0] core_out;
-  logic [N_TILES-1:0] core_clk_en;
-  logic [N_TILES-1:0] core_scan_en;
-  logic [N_TILES-1:0][TAM_W-1:0] core_scan_in;
-  logic [N_TILES-1:0][TAM_W-1:0] core_scan_out;
   logic [TAM_W-1:0][15:0] chain_len;
   logic [1:0] tam_pre;
   logic [1:0] tam_post;
   logic [1:0] tam_ret;
   logic [1:0] misr_depth;
 
-  // Fault vectors, flat and tile-major (bit tile * width + index).
-  logic [N_TILES*MaxCells-1:0] flt_cell_sa0;
-  logic [N_TILES*MaxCells-1:0] flt_cell_sa1;
-  logic [N_TILES*MaxCells-1:0] flt_logic_sa0;
-  logic [N_TILES*MaxCells-1:0] flt_logic_sa1;
-  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa0;
-  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa1;
-  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa0;
-  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa1;
-
   assign eng_wpc_bits = eng_wpc;
-  assign tile_wpc = tile_wpc_bits;
   assign ext_wsc_idle = WSC_IDLE;
-  assign misr_depth = 2'(MISR_LATENCY);
+  assign misr_depth   = 2'(MISR_LATENCY);
 
   // Reset is released first, in the clock's own process: a falling clock at
   // time 0 (from a random initial 1) must not meet a random reset value.
@@ -278,24 +244,36 @@ module herd_tam_misr_chip_tb
     assign pctl_stall = 1'b0;
   end
 
-  tam_pipe #(
-      .WIDTH(TAM_W + 3 * N_TILES)
-  ) u_tam_post (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_post),
-      .data_i ({prpg_wpi, prpg_wpc_bits}),
-      .data_o ({tile_wpi, tile_wpc_bits})
-  );
-
-  tam_pipe #(
-      .WIDTH(TAM_W * N_TILES)
-  ) u_tam_return (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_ret),
-      .data_i (tile_wpo),
-      .data_o (eng_wpo)
+  // The tiles; forward TAM flops after the PRPG, the rest on the WPO return.
+  // The cascade ring is unused: the chip inputs are held constant.
+  chip_tiles #(
+      .N_TILES(N_TILES),
+      .TAM_W  (TAM_W),
+      .IN_W   (IN_W),
+      .OUT_W  (OUT_W)
+  ) u_tiles (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fwd_depth_i   (tam_post),
+      .ret_depth_i   (tam_ret),
+      .wpi_i         (prpg_wpi),
+      .wpc_i         (prpg_wpc_bits),
+      .wpo_o         (eng_wpo),
+      .wsc_i         (eng_wsc),
+      .wsi_i         (eng_wsi),
+      .wso_o         (eng_wso),
+      .chain_len_i   (chain_len),
+      .chip_in_i     (chip_in),
+      .casc_in_o     (),
+      .tile_wpi_o    (),
+      .tile_wpc_o    (tile_wpc),
+      .tile_wpo_o    (tile_wpo),
+      .chip_out_o    (),
+      .core_in_o     (),
+      .core_out_o    (),
+      .core_clk_en_o (),
+      .core_scan_en_o(),
+      .cells_o       ()
   );
 
   // The MISR's own return flops: it taps WPC at the wrappers, so its
@@ -395,63 +373,6 @@ module herd_tam_misr_chip_tb
       .stall_o(pat_stall)
   );
 
-  assign serial_chain[0] = eng_wsi;
-  assign eng_wso = serial_chain[N_TILES];
-
-  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_tile
-    herd_tam_wrapper #(
-        .TAM_W      (TAM_W),
-        .IN_W       (IN_W),
-        .OUT_W      (OUT_W),
-        .IN_EXCLUDE (InExclude),
-        .OUT_EXCLUDE(OutExclude),
-        .IN_SAFE    (InSafe),
-        .OUT_SAFE   (OutSafe)
-    ) u_wrapper (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .wsc_i             (eng_wsc),
-        .wsi_i             (serial_chain[tile]),
-        .wso_o             (serial_chain[tile+1]),
-        .wpc_i             (tile_wpc[tile]),
-        .wpi_i             (tile_wpi),
-        .wpo_o             (tile_wpo[tile]),
-        .chip_wrp_func_i   (chip_in[tile]),
-        .wrp_chip_func_o   (chip_out[tile]),
-        .wrp_core_func_o   (core_in[tile]),
-        .core_wrp_func_i   (core_out[tile]),
-        .wrp_core_clk_en_o (core_clk_en[tile]),
-        .wrp_core_scan_en_o(core_scan_en[tile]),
-        .wrp_core_scan_o   (core_scan_in[tile]),
-        .core_wrp_scan_i   (core_scan_out[tile])
-    );
-
-    tile_model #(
-        .IN_W     (IN_W),
-        .OUT_W    (OUT_W),
-        .TAM_W    (TAM_W),
-        .MAX_CELLS(MaxCells)
-    ) u_tile (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .core_func_i    (core_in[tile]),
-        .core_func_o    (core_out[tile]),
-        .clk_en_i       (core_clk_en[tile]),
-        .scan_en_i      (core_scan_en[tile]),
-        .scan_i         (core_scan_in[tile]),
-        .scan_o         (core_scan_out[tile]),
-        .chain_len_i    (chain_len),
-        .flt_cell_sa0_i (flt_cell_sa0[tile*MaxCells+:MaxCells]),
-        .flt_cell_sa1_i (flt_cell_sa1[tile*MaxCells+:MaxCells]),
-        .flt_logic_sa0_i(flt_logic_sa0[tile*MaxCells+:MaxCells]),
-        .flt_logic_sa1_i(flt_logic_sa1[tile*MaxCells+:MaxCells]),
-        .flt_out_sa0_i  (flt_out_sa0[tile*(OUT_W-1)+:OUT_W-1]),
-        .flt_out_sa1_i  (flt_out_sa1[tile*(OUT_W-1)+:OUT_W-1]),
-        .flt_in_sa0_i   (flt_in_sa0[tile*(IN_W-1)+:IN_W-1]),
-        .flt_in_sa1_i   (flt_in_sa1[tile*(IN_W-1)+:IN_W-1])
-    );
-  end
-
   // ---------------------------------------------------------------------------
   // Command interpreter
   // ---------------------------------------------------------------------------
@@ -485,49 +406,6 @@ module herd_tam_misr_chip_tb
       $fatal(1, "watchdog");
     end
   end
-
-  task automatic clear_faults();
-    flt_cell_sa0  = '0;
-    flt_cell_sa1  = '0;
-    flt_logic_sa0 = '0;
-    flt_logic_sa1 = '0;
-    flt_out_sa0   = '0;
-    flt_out_sa1   = '0;
-    flt_in_sa0    = '0;
-    flt_in_sa1    = '0;
-  endtask
-
-  task automatic add_fault(input int tile, input int kind, input int index, input bit value);
-    int cell_bit;
-    int out_bit;
-    int in_bit;
-    if (tile >= N_TILES) begin
-      error($sformatf("fault on tile %0d beyond N_TILES", tile));
-      return;
-    end
-    cell_bit = tile * MaxCells + index;
-    out_bit  = tile * (OUT_W - 1) + index;
-    in_bit   = tile * (IN_W - 1) + index;
-    case (kind)
-      F_CELL: begin
-        if (value) flt_cell_sa1[cell_bit] = 1'b1;
-        else flt_cell_sa0[cell_bit] = 1'b1;
-      end
-      F_LOGIC: begin
-        if (value) flt_logic_sa1[cell_bit] = 1'b1;
-        else flt_logic_sa0[cell_bit] = 1'b1;
-      end
-      F_OUT: begin
-        if (value) flt_out_sa1[out_bit] = 1'b1;
-        else flt_out_sa0[out_bit] = 1'b1;
-      end
-      F_IN: begin
-        if (value) flt_in_sa1[in_bit] = 1'b1;
-        else flt_in_sa0[in_bit] = 1'b1;
-      end
-      default: error($sformatf("unknown fault kind %0d", kind));
-    endcase
-  endtask
 
   task automatic host_write(input int which, input logic [7:0] adr, input logic [31:0] data);
     bit err;
@@ -645,6 +523,7 @@ module herd_tam_misr_chip_tb
     cmd_e op;
     logic [31:0] arg[4];
     logic [31:0] data;
+    string problem;
     bit found_end;
     found_end = 1'b0;
     for (cmd_index = 0; cmd_index < ScriptCmds; cmd_index++) begin
@@ -712,8 +591,11 @@ module herd_tam_misr_chip_tb
           end
           @(posedge clk);
         end
-        C_FAULTCLR: clear_faults();
-        C_FAULT: add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0]);
+        C_FAULTCLR: u_tiles.clear_faults();
+        C_FAULT: begin
+          u_tiles.add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0], problem);
+          if (problem != "") error(problem);
+        end
         C_MSIG: begin
           host_write(2, MisrSigIndex, arg[0]);
           host_read(2, MisrSigValue, data);
@@ -749,7 +631,7 @@ module herd_tam_misr_chip_tb
     tam_post  = 2'd0;
     tam_ret   = 2'd0;
     chain_len = '0;
-    clear_faults();
+    u_tiles.clear_faults();
     for (int source = 0; source < 2; source++) begin
       observed_count[source] = 0;
       located_count[source] = 0;

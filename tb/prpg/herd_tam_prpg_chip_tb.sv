@@ -25,10 +25,6 @@ module herd_tam_prpg_chip_tb
   localparam int History = 8;
   localparam logic [7:0] CtrlAdr = 8'h08;
   localparam longint WatchdogEdges = 64'd10_000_000;
-  localparam logic [IN_W-1:0] InExclude = IN_W'(1) << (IN_W - 1);
-  localparam logic [OUT_W-1:0] OutExclude = OUT_W'(1) << (OUT_W - 1);
-  localparam logic [IN_W-1:0] InSafe = IN_W'(32'h5A5A_A5A5);
-  localparam logic [OUT_W-1:0] OutSafe = OUT_W'(32'h3C3C_C3C3);
 
   // Script commands, numbered as in model/herd_tam_prpg_model.py.
   typedef enum int {
@@ -104,8 +100,6 @@ module herd_tam_prpg_chip_tb
   logic [3*N_TILES-1:0] prpg_wpc_bits;
   logic [TAM_W-1:0] tile_wpi;
   logic [3*N_TILES-1:0] tile_wpc_bits;
-  wpc_t [N_TILES-1:0] tile_wpc;
-  logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
   logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
   logic prpg_busy;
   logic prpg_irq;
@@ -119,28 +113,17 @@ module herd_tam_prpg_chip_tb
   logic eng_wsi;
   logic eng_wso;
   logic ext_wso;
-  logic [N_TILES:0] serial_chain;
 
   logic [N_TILES-1:0][IN_W-1:0] chip_in;
-  logic [N_TILES-1:0][IN_W-1:0] core_in;
-  logic [N_TILES-1:0][OUT_W-1:0] chip_out;
-  logic [N_TILES-1:0][OUT_W-1:0] core_out;
-  logic [N_TILES-1:0] core_clk_en;
-  logic [N_TILES-1:0] core_scan_en;
-  logic [N_TILES-1:0][TAM_W-1:0] core_scan_in;
-  logic [N_TILES-1:0][TAM_W-1:0] core_scan_out;
   logic [TAM_W-1:0][15:0] chain_len;
-  logic [MaxCells-1:0] no_fault;
   logic [1:0] tam_pre;
   logic [1:0] tam_post;
   logic [1:0] tam_ret;
   logic [N_TILES-1:0][MaxCells-1:0] tile_cells;
 
-  assign eng_wpc_bits = eng_wpc;
+  assign eng_wpc_bits  = eng_wpc;
   assign prpg_wpc_bits = prpg_wpc;
-  assign tile_wpc = tile_wpc_bits;
-  assign no_fault = '0;
-  assign ext_wsc_idle = WSC_IDLE;
+  assign ext_wsc_idle  = WSC_IDLE;
 
   // Clock and reset start from declared values, not random ones: the first
   // clock edge is the rising one at time 5, after reset fell at time 1.
@@ -226,26 +209,6 @@ module herd_tam_prpg_chip_tb
       .irq_o      (prpg_irq)
   );
 
-  tam_pipe #(
-      .WIDTH(TAM_W + 3 * N_TILES)
-  ) u_tam_post (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_post),
-      .data_i ({prpg_wpi, prpg_wpc_bits}),
-      .data_o ({tile_wpi, tile_wpc_bits})
-  );
-
-  tam_pipe #(
-      .WIDTH(TAM_W * N_TILES)
-  ) u_tam_return (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_ret),
-      .data_i (tile_wpo),
-      .data_o (eng_wpo)
-  );
-
   wb_host u_ehost (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -293,66 +256,38 @@ module herd_tam_prpg_chip_tb
       .stall_o(pat_stall)
   );
 
-  assign serial_chain[0] = eng_wsi;
-  assign eng_wso = serial_chain[N_TILES];
-
-  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_tile
-    herd_tam_wrapper #(
-        .TAM_W      (TAM_W),
-        .IN_W       (IN_W),
-        .OUT_W      (OUT_W),
-        .IN_EXCLUDE (InExclude),
-        .OUT_EXCLUDE(OutExclude),
-        .IN_SAFE    (InSafe),
-        .OUT_SAFE   (OutSafe)
-    ) u_wrapper (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .wsc_i             (eng_wsc),
-        .wsi_i             (serial_chain[tile]),
-        .wso_o             (serial_chain[tile+1]),
-        .wpc_i             (tile_wpc[tile]),
-        .wpi_i             (tile_wpi),
-        .wpo_o             (tile_wpo[tile]),
-        .chip_wrp_func_i   (chip_in[tile]),
-        .wrp_chip_func_o   (chip_out[tile]),
-        .wrp_core_func_o   (core_in[tile]),
-        .core_wrp_func_i   (core_out[tile]),
-        .wrp_core_clk_en_o (core_clk_en[tile]),
-        .wrp_core_scan_en_o(core_scan_en[tile]),
-        .wrp_core_scan_o   (core_scan_in[tile]),
-        .core_wrp_scan_i   (core_scan_out[tile])
-    );
-
-    tile_model #(
-        .IN_W     (IN_W),
-        .OUT_W    (OUT_W),
-        .TAM_W    (TAM_W),
-        .MAX_CELLS(MaxCells)
-    ) u_tile (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .core_func_i    (core_in[tile]),
-        .core_func_o    (core_out[tile]),
-        .clk_en_i       (core_clk_en[tile]),
-        .scan_en_i      (core_scan_en[tile]),
-        .scan_i         (core_scan_in[tile]),
-        .scan_o         (core_scan_out[tile]),
-        .chain_len_i    (chain_len),
-        .flt_cell_sa0_i (no_fault),
-        .flt_cell_sa1_i (no_fault),
-        .flt_logic_sa0_i(no_fault),
-        .flt_logic_sa1_i(no_fault),
-        .flt_out_sa0_i  (no_fault[OUT_W-2:0]),
-        .flt_out_sa1_i  (no_fault[OUT_W-2:0]),
-        .flt_in_sa0_i   (no_fault[IN_W-2:0]),
-        .flt_in_sa1_i   (no_fault[IN_W-2:0])
-    );
-
-    // The testbench's own tile model: its core scan cells, read for the
-    // end-state check.
-    assign tile_cells[tile] = u_tile.state_q;
-  end
+  // The tiles; forward TAM flops after the PRPG, the rest on the WPO return.
+  // The cascade ring is unused: the chip inputs are held constant.
+  chip_tiles #(
+      .N_TILES  (N_TILES),
+      .TAM_W    (TAM_W),
+      .IN_W     (IN_W),
+      .OUT_W    (OUT_W),
+      .MAX_CELLS(MaxCells)
+  ) u_tiles (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fwd_depth_i   (tam_post),
+      .ret_depth_i   (tam_ret),
+      .wpi_i         (prpg_wpi),
+      .wpc_i         (prpg_wpc_bits),
+      .wpo_o         (eng_wpo),
+      .wsc_i         (eng_wsc),
+      .wsi_i         (eng_wsi),
+      .wso_o         (eng_wso),
+      .chain_len_i   (chain_len),
+      .chip_in_i     (chip_in),
+      .casc_in_o     (),
+      .tile_wpi_o    (tile_wpi),
+      .tile_wpc_o    (tile_wpc_bits),
+      .tile_wpo_o    (),
+      .chip_out_o    (),
+      .core_in_o     (),
+      .core_out_o    (),
+      .core_clk_en_o (),
+      .core_scan_en_o(),
+      .cells_o       (tile_cells)
+  );
 
   // ---------------------------------------------------------------------------
   // Monitors, at the falling edge: values settled after the rising edge

@@ -19,4 +19,6 @@ tb/common/wb_host.sv
 tb/common/wb_pattern_mem.sv
 tb/top/tile_model.sv
 tb/top/tam_pipe.sv
+tb/top/cascade_ring.sv
+tb/top/chip_tiles.sv
 tb/prpg/herd_tam_prpg_chip_tb.sv

@@ -19,6 +19,7 @@ tb/common/wb_pattern_mem.sv
 tb/top/tile_model.sv
 tb/top/tam_pipe.sv
 tb/top/cascade_ring.sv
+tb/top/chip_tiles.sv
 tb/tap/tap_tb_pkg.sv
 tb/tap/tap_pin_driver.sv
 tb/tap/tap_ref_model.sv

@@ -17,7 +17,6 @@ module herd_tam_top_tb
     parameter int MEM_WORDS   = 8192
 );
 
-  localparam int MaxCells = 512;
   localparam int ScriptCmds = 4096;  // the model pads script.hex to this size
   localparam int PiW = IN_W - 1 - CASC_W;
   localparam int MaxErrors = 30;
@@ -104,14 +103,6 @@ module herd_tam_top_tb
     MODE_TRANSIT = 5
   } tile_mode_e;
 
-  typedef enum int {
-    F_NONE  = 0,
-    F_CELL  = 1,
-    F_LOGIC = 2,
-    F_OUT   = 3,
-    F_IN    = 4
-  } fault_kind_e;
-
   // ---------------------------------------------------------------------------
   // Clock, reset and chip nets
   // ---------------------------------------------------------------------------
@@ -143,15 +134,12 @@ module herd_tam_top_tb
   logic [TAM_W-1:0] eng_wpi;
   wpc_t [N_TILES-1:0] eng_wpc;
   logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
-  logic [TAM_W-1:0] tile_wpi;
-  wpc_t [N_TILES-1:0] tile_wpc;
   logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
 
   wsc_t eng_wsc;
   logic eng_wsi;
   logic eng_wso;
   logic ext_wso;
-  logic [N_TILES:0] serial_chain;
   logic irq;
 
   logic [N_TILES-1:0][IN_W-1:0] chip_in;
@@ -160,9 +148,6 @@ module herd_tam_top_tb
   logic [N_TILES-1:0][OUT_W-1:0] core_out;
   logic [N_TILES-1:0] core_clk_en;
   logic [N_TILES-1:0] core_scan_en;
-  logic [N_TILES-1:0][TAM_W-1:0] core_scan_in;
-  logic [N_TILES-1:0][TAM_W-1:0] core_scan_out;
-  logic [N_TILES-1:0][CASC_W-1:0] casc_out;
   logic [N_TILES-1:0][CASC_W-1:0] casc_in;
 
   // Testbench-driven state
@@ -171,19 +156,6 @@ module herd_tam_top_tb
   logic [1:0] tam_fwd;
   logic [1:0] tam_ret;
   logic [TAM_W-1:0][15:0] chain_len;
-  // Fault vectors, flat (tile-major) so that both simulators index them at
-  // run time.
-  logic [N_TILES*MaxCells-1:0] flt_cell_sa0;
-  logic [N_TILES*MaxCells-1:0] flt_cell_sa1;
-  logic [N_TILES*MaxCells-1:0] flt_logic_sa0;
-  logic [N_TILES*MaxCells-1:0] flt_logic_sa1;
-  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa0;
-  logic [N_TILES*(OUT_W-1)-1:0] flt_out_sa1;
-  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa0;
-  logic [N_TILES*(IN_W-1)-1:0] flt_in_sa1;
-  logic [N_TILES*CASC_W-1:0] casc_sa0;
-  logic [N_TILES*CASC_W-1:0] casc_sa1;
-  logic [N_TILES*CASC_W-1:0] casc_swap;
   logic [3*N_TILES-1:0] eng_wpc_bits;
   logic [N_TILES*OUT_W-1:0] chip_out_bits;
   logic [N_TILES*IN_W-1:0] core_in_bits;
@@ -277,96 +249,45 @@ module herd_tam_top_tb
       .stall_o(pat_stall)
   );
 
-  // TAM latency: forward flops on WPI and WPC, the rest on the WPO return.
-  tam_pipe #(
-      .WIDTH(TAM_W + 3 * N_TILES)
-  ) u_tam_forward (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_fwd),
-      .data_i ({eng_wpi, eng_wpc}),
-      .data_o ({tile_wpi, tile_wpc})
+  // The tiles, the TAM latency flops and the cascade ring; each tile's chip
+  // inputs are its excluded bit, primary inputs and incoming cascade wires.
+  chip_tiles #(
+      .N_TILES    (N_TILES),
+      .TAM_W      (TAM_W),
+      .IN_W       (IN_W),
+      .OUT_W      (OUT_W),
+      .CASC_W     (CASC_W),
+      .IN_EXCLUDE (InExclude),
+      .OUT_EXCLUDE(OutExclude),
+      .IN_SAFE    (InSafe),
+      .OUT_SAFE   (OutSafe)
+  ) u_tiles (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fwd_depth_i   (tam_fwd),
+      .ret_depth_i   (tam_ret),
+      .wpi_i         (eng_wpi),
+      .wpc_i         (eng_wpc),
+      .wpo_o         (eng_wpo),
+      .wsc_i         (eng_wsc),
+      .wsi_i         (eng_wsi),
+      .wso_o         (eng_wso),
+      .chain_len_i   (chain_len),
+      .chip_in_i     (chip_in),
+      .casc_in_o     (casc_in),
+      .tile_wpi_o    (),
+      .tile_wpc_o    (),
+      .tile_wpo_o    (tile_wpo),
+      .chip_out_o    (chip_out),
+      .core_in_o     (core_in),
+      .core_out_o    (core_out),
+      .core_clk_en_o (core_clk_en),
+      .core_scan_en_o(core_scan_en),
+      .cells_o       ()
   );
 
-  tam_pipe #(
-      .WIDTH(TAM_W * N_TILES)
-  ) u_tam_return (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_ret),
-      .data_i (tile_wpo),
-      .data_o (eng_wpo)
-  );
-
-  cascade_ring #(
-      .N_TILES(N_TILES),
-      .CASC_W (CASC_W)
-  ) u_cascade (
-      .casc_out_i(casc_out),
-      .stuck0_i  (casc_sa0),
-      .stuck1_i  (casc_sa1),
-      .swap_i    (casc_swap),
-      .casc_in_o (casc_in)
-  );
-
-  assign serial_chain[0] = eng_wsi;
-  assign eng_wso = serial_chain[N_TILES];
-
-  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_tile
-    assign chip_in[tile]  = {excl_in[tile], pi_val[tile], casc_in[tile]};
-    assign casc_out[tile] = chip_out[tile][CASC_W-1:0];
-
-    herd_tam_wrapper #(
-        .TAM_W      (TAM_W),
-        .IN_W       (IN_W),
-        .OUT_W      (OUT_W),
-        .IN_EXCLUDE (InExclude),
-        .OUT_EXCLUDE(OutExclude),
-        .IN_SAFE    (InSafe),
-        .OUT_SAFE   (OutSafe)
-    ) u_wrapper (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .wsc_i             (eng_wsc),
-        .wsi_i             (serial_chain[tile]),
-        .wso_o             (serial_chain[tile+1]),
-        .wpc_i             (tile_wpc[tile]),
-        .wpi_i             (tile_wpi),
-        .wpo_o             (tile_wpo[tile]),
-        .chip_wrp_func_i   (chip_in[tile]),
-        .wrp_chip_func_o   (chip_out[tile]),
-        .wrp_core_func_o   (core_in[tile]),
-        .core_wrp_func_i   (core_out[tile]),
-        .wrp_core_clk_en_o (core_clk_en[tile]),
-        .wrp_core_scan_en_o(core_scan_en[tile]),
-        .wrp_core_scan_o   (core_scan_in[tile]),
-        .core_wrp_scan_i   (core_scan_out[tile])
-    );
-
-    tile_model #(
-        .IN_W     (IN_W),
-        .OUT_W    (OUT_W),
-        .TAM_W    (TAM_W),
-        .MAX_CELLS(MaxCells)
-    ) u_tile (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .core_func_i    (core_in[tile]),
-        .core_func_o    (core_out[tile]),
-        .clk_en_i       (core_clk_en[tile]),
-        .scan_en_i      (core_scan_en[tile]),
-        .scan_i         (core_scan_in[tile]),
-        .scan_o         (core_scan_out[tile]),
-        .chain_len_i    (chain_len),
-        .flt_cell_sa0_i (flt_cell_sa0[tile*MaxCells+:MaxCells]),
-        .flt_cell_sa1_i (flt_cell_sa1[tile*MaxCells+:MaxCells]),
-        .flt_logic_sa0_i(flt_logic_sa0[tile*MaxCells+:MaxCells]),
-        .flt_logic_sa1_i(flt_logic_sa1[tile*MaxCells+:MaxCells]),
-        .flt_out_sa0_i  (flt_out_sa0[tile*(OUT_W-1)+:OUT_W-1]),
-        .flt_out_sa1_i  (flt_out_sa1[tile*(OUT_W-1)+:OUT_W-1]),
-        .flt_in_sa0_i   (flt_in_sa0[tile*(IN_W-1)+:IN_W-1]),
-        .flt_in_sa1_i   (flt_in_sa1[tile*(IN_W-1)+:IN_W-1])
-    );
+  for (genvar tile = 0; tile < N_TILES; tile++) begin : g_chip_in
+    assign chip_in[tile] = {excl_in[tile], pi_val[tile], casc_in[tile]};
   end
 
   // ---------------------------------------------------------------------------
@@ -789,52 +710,6 @@ module herd_tam_top_tb
   end
 
   // ---------------------------------------------------------------------------
-  // Faults
-  // ---------------------------------------------------------------------------
-  task automatic clear_faults();
-    flt_cell_sa0  = '0;
-    flt_cell_sa1  = '0;
-    flt_logic_sa0 = '0;
-    flt_logic_sa1 = '0;
-    flt_out_sa0   = '0;
-    flt_out_sa1   = '0;
-    flt_in_sa0    = '0;
-    flt_in_sa1    = '0;
-  endtask
-
-  task automatic add_fault(input int tile, input int kind, input int index, input bit value);
-    int cell_bit;
-    int out_bit;
-    int in_bit;
-    cell_bit = tile * MaxCells + index;
-    out_bit  = tile * (OUT_W - 1) + index;
-    in_bit   = tile * (IN_W - 1) + index;
-    if (tile >= N_TILES) begin
-      error($sformatf("fault on tile %0d beyond N_TILES", tile));
-      return;
-    end
-    case (kind)
-      F_CELL: begin
-        if (value) flt_cell_sa1[cell_bit] = 1'b1;
-        else flt_cell_sa0[cell_bit] = 1'b1;
-      end
-      F_LOGIC: begin
-        if (value) flt_logic_sa1[cell_bit] = 1'b1;
-        else flt_logic_sa0[cell_bit] = 1'b1;
-      end
-      F_OUT: begin
-        if (value) flt_out_sa1[out_bit] = 1'b1;
-        else flt_out_sa0[out_bit] = 1'b1;
-      end
-      F_IN: begin
-        if (value) flt_in_sa1[in_bit] = 1'b1;
-        else flt_in_sa0[in_bit] = 1'b1;
-      end
-      default: error($sformatf("unknown fault kind %0d", kind));
-    endcase
-  endtask
-
-  // ---------------------------------------------------------------------------
   // Command interpreter
   // ---------------------------------------------------------------------------
   logic [31:0] script[5*ScriptCmds];
@@ -873,6 +748,7 @@ module herd_tam_top_tb
     logic [31:0] data;
     logic [31:0] data1;
     int value;
+    string problem;
     bit found_end;
     found_end = 1'b0;
     for (cmd_index = 0; cmd_index < ScriptCmds; cmd_index++) begin
@@ -928,8 +804,11 @@ module herd_tam_top_tb
           u_mem.hang_en   = arg[0][0];
           u_mem.hang_addr = arg[1];
         end
-        C_FAULTCLR: clear_faults();
-        C_FAULT: add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0]);
+        C_FAULTCLR: u_tiles.clear_faults();
+        C_FAULT: begin
+          u_tiles.add_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]), arg[3][0], problem);
+          if (problem != "") error(problem);
+        end
         C_ARM: begin
           e0_armed = 1'b1;
           // No STALL before the coming run's record 0 (the slave registers
@@ -1167,12 +1046,7 @@ module herd_tam_top_tb
                     ));
           end
         end
-        C_CASC: begin
-          value = int'(arg[0]) * CASC_W + int'(arg[1]);
-          casc_sa0[value] = (arg[2] == 1);
-          casc_sa1[value] = (arg[2] == 2);
-          casc_swap[value] = (arg[2] == 3);
-        end
+        C_CASC: u_tiles.wire_fault(int'(arg[0]), int'(arg[1]), int'(arg[2]));
         C_PRINT: $display("INFO: cmd %0d at clock %0d", arg[0], edge_count);
         C_PISET: begin
           for (int tile = 0; tile < N_TILES; tile++) pi_val[tile] = PiW'(arg[0]);
@@ -1649,14 +1523,11 @@ module herd_tam_top_tb
     tam_fwd = '0;
     tam_ret = 2'(TAM_LATENCY);
     chain_len = '0;
-    casc_sa0 = '0;
-    casc_sa1 = '0;
-    casc_swap = '0;
     excl_in = '0;
     pi_val = '0;
     fail_map_dut = '0;
     run_false_report = 1'b0;
-    clear_faults();
+    u_tiles.clear_faults();
     for (int tile = 0; tile < N_TILES; tile++) begin
       mode_expected[tile] = MODE_NORMAL;
       watch_mode[tile] = MODE_NORMAL;

@@ -14,4 +14,5 @@ tb/common/wb_pattern_mem.sv
 tb/top/tile_model.sv
 tb/top/tam_pipe.sv
 tb/top/cascade_ring.sv
+tb/top/chip_tiles.sv
 tb/top/herd_tam_top_tb.sv
