@@ -28,3 +28,5 @@ the top-level tests, then those of each companion block.
 .. include:: tp_misr.rst
 
 .. include:: tp_coverage.rst
+
+.. include:: tp_mutants.rst

@@ -1,28 +1,62 @@
 # herd-tam
 
 herd-tam is an IEEE P1500 core test wrapper and a time-shared test engine for
-an ASIC built from many identical tiles, in synthesizable SystemVerilog. It
-ships two tops, each usable alone: `herd_tam_wrapper`, one per tile (WIR, WBY,
-a boundary register of input and output cells with per-port exclusion and safe
-values, the serial port WSI/WSO with its WSC and the parallel port WPI/WPO),
-and `herd_tam_engine`, one per chip (a Wishbone B4 pipelined control slave, a
-Wishbone B4 pipelined pattern-fetch master, a round-robin slot sequencer that
-serves one tile a clock, a shared checker with a diagnosis context per tile,
-and the serial controller). Identical tiles share one pattern fetch and one
-checker. The specification is `doc/spec.rst`.
+an ASIC built from many identical tiles, in synthesizable SystemVerilog for
+sky130hd at 50 MHz. Identical tiles share one pattern fetch and one checker:
+the engine fetches one 32-bit record per beat, broadcasts its stimulus to
+every tile over a parallel TAM, serves one tile slot a clock round-robin,
+checks that tile's response word under mask and keeps a diagnosis context per
+tile.
+
+## Release
+
+This is release 1.0 (file `VERSION`; the engine's ID register reads
+0x48540100, major 1, minor 0): the engine and the wrapper. The project grows
+by companion blocks for the same chip, each its own top, file list, chapter
+of the specification, tests and flow settings, usable alone and tested at
+chip level with the engine and the wrappers; a companion changes neither the
+engine nor the wrapper.
+
+| top | file list | chapter | role |
+|---|---|---|---|
+| `herd_tam_wrapper` | `rtl/wrapper.f` | `doc/spec.rst` | release 1.0, one per tile: WIR, WBY, a boundary register of input and output cells with per-port exclusion and safe values, WSI/WSO with its WSC, WPI/WPO |
+| `herd_tam_engine` | `rtl/engine.f` | `doc/spec.rst` | release 1.0, one per chip: Wishbone B4 pipelined control slave and pattern-fetch master, round-robin slot sequencer, shared checker with a diagnosis context per tile, serial controller |
+| `herd_tam_tap` | `rtl/tap.f` | `doc/spec_tap.rst` | companion: IEEE 1149.1 TAP that hands the WSC to the package pins, with a pad boundary-scan port and Wishbone control access |
+| `herd_tam_prpg` | `rtl/prpg.f` | `doc/spec_prpg.rst` | companion: LFSR and phase-shifter pattern source in series on the TAM |
+| `herd_tam_misr` | `rtl/misr.f` | `doc/spec_misr.rst` | companion: time-shared MISR response compactor on the TAM's return path, golden compare and majority vote |
+
+Features of release 1.0:
+
+- Wrapper: NORMAL, BYPASS (and every undefined opcode), INTEST, EXTEST and
+  ISOLATE; per-port exclusion and safe values; WBR in TAM_W segments for
+  parallel access, concatenated for serial access; WIR capture reads the
+  instruction back; glitch-free mode change: every functional mux sees at
+  most one select flop change per edge (break before make through one
+  transit clock); a fixed, specified priority of simultaneous strobes.
+- Engine: N_TILES 4 to 64, TAM_W 1 to 8, CHAIN_LEN, TAM_LATENCY 0 to 3;
+  inward and outward runs; a fixed prefill window, so the run time does not
+  depend on the read latency within its bound; four-record prefetch; stall,
+  abort (fetch ERR, fetch timeout, software) and their status; diagnosis
+  context per tile (sticky fail, first failing pattern, beat and mask,
+  saturating fail count, fail union) with a one-update-a-clock
+  read-modify-write and no slot hazard; fail walk (FAIL_SKIP); stop on fail
+  for go/no-go binning; serial controller (broadcast WIR load, raw scans,
+  wrapper reset, external WSC select); sticky errors, interrupt, run and
+  stall counters.
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | the RTL, one module per file; `rtl/engine.f` and `rtl/wrapper.f` list each top's files |
-| `sva/` | bound assertion checkers (Verilator runs only) and their file lists |
-| `tb/` | testbenches and testbench parts (tile model, Wishbone memory and host) |
-| `model/` | the reference model, Python 3 standard library, written from the specification |
-| `tests/` | the runner `run.py` and the test manifests `*.tests` |
+| `rtl/` | the RTL, one module per file; `rtl/<top>.f` lists each top's files |
+| `sva/` | bound assertion checkers and cover modules (Verilator runs only) and their file lists |
+| `formal/` | SymbiYosys task file and the formal harnesses (`make formal`) |
+| `tb/` | testbenches and their parts (tile model, Wishbone memory and host, TAM pipe, cascade wires, TAP pin driver, netlist benches) |
+| `model/` | reference models, Python 3 standard library, written from the specification |
+| `tests/` | the runner `run.py`, the test manifests `*.tests`, the coverage report `coverage.py` with its waivers `coverage.waive`, the mutant table `mutants.tsv` and its runner `mutants.py` |
 | `tests/cases/` | test inputs the project writes itself |
 | `tests/fixtures/` | test inputs taken from elsewhere (none so far, so the folder is absent) |
-| `doc/` | the specification and the test plan (reStructuredText) |
+| `doc/` | the specification (`spec.rst` and one chapter per companion) and the test plan (`testplan.rst` and its sections `tp_*.rst`), reStructuredText |
 | `lint/` | Verilator and slang waivers, each with its reason |
 | `elab/` | the Yosys elaboration check |
 | `flow/` | OpenROAD flow settings and timing constraints of each top (`make pnr`) |
@@ -32,13 +66,16 @@ Everything a target produces goes to `build/`, which git ignores.
 
 ## Requirements
 
-- Verilator 5.052
+- Verilator 5.052 (`verilator_coverage` for `make coverage`)
 - Icarus Verilog 13 (`iverilog -g2012`, `vvp`)
 - slang 11
 - Verible (`verible-verilog-format`)
-- Yosys 0.69 with the built-in `read_slang` front end
+- Yosys 0.69 with the built-in `read_slang` front end; SymbiYosys (`sby`,
+  `yosys-smtbmc`) with yices for `make formal`
 - Python 3.11 or newer (standard library; docutils for the document check)
 - GNU Make 4
+- For `make pnr` and `make netlist` only: the OpenROAD flow (`FLOW_HOME`, its
+  `flow` folder) and the sky130A kit (`PDK_ROOT`)
 
 ## Test command
 
@@ -46,23 +83,27 @@ Everything a target produces goes to `build/`, which git ignores.
 make ci
 ```
 
-runs lint, elab and every test, and closes with one line
-`N passed, N failed` (lint and elab count as one check each). Continuous
-integration runs `bash .ci/run`, which installs docutils if it is missing,
-checks that every tool above is on PATH and then runs `make ci`.
+runs lint, elab, formal, coverage and mutants, then every test, and closes
+with one line `N passed, N failed` (each of the five steps counts as one
+check). Continuous integration runs `bash .ci/run`, which installs docutils if
+it is missing, checks that every tool above is on PATH and then runs
+`make ci`.
 
 ## Make targets
 
 | target | what it does |
 |---|---|
 | `make help` | lists the targets |
-| `make lint` | `verilator --lint-only -Wall` (waivers in `lint/verilator.vlt`) and slang (`lint/slang.flags`) on both tops at the default parameters and at other sets (engine: N_TILES = 4 with TAM_LATENCY = 3, N_TILES = 64, N_TILES = 5 with TAM_W = 3; wrapper: TAM_W = 3 with odd widths and excluded bits, TAM_W = 1); `verible-verilog-format --verify` on every file of `rtl/`, `sva/`, `tb/`; docutils on `doc/*.rst` with warnings as errors |
-| `make elab` | Yosys `read_slang` of each top (engine at N_TILES = 16, 4 and 64; wrapper at the lint sets), then `check -assert` and explicit checks: it fails on any latch, combinational loop, undriven bit or multiply driven net |
+| `make lint` | `verilator --lint-only -Wall` (waivers in `lint/verilator.vlt`) and slang (`lint/slang.flags`) on every top at several parameter sets (the `<top>_LINT_SETS` of the Makefile); `verible-verilog-format --verify` on every file of `rtl/`, `sva/`, `tb/`, `formal/`; docutils on `doc/*.rst` with warnings as errors |
+| `make elab` | Yosys `read_slang` of every top at its `<top>_ELAB_SETS`, then `check -assert` and explicit checks: it fails on any latch, combinational loop, undriven bit or multiply driven net |
 | `make test` | `python3 tests/run.py`: every test of `tests/*.tests` on both simulators; `TEST_ARGS` passes options (`-k NAME`, `--sim verilator`, `-j N`, `--list`) |
-| `make ci` | lint, elab and test in one run |
+| `make formal` | every task of `formal/herd_tam.sby`, unbounded (k-induction); one line per property: name, unit, parameters, engine, PASS or FAIL; anything but PASS fails |
+| `make coverage` | the engine's and the wrapper's unit and top-level tests on Verilator with line and user coverage, merged with `verilator_coverage`; lines and branches per top, every cover point by name and count, waivers from `tests/coverage.waive`; report in `build/coverage/` |
+| `make mutants` | each one-line fault of `tests/mutants.tsv` on a copy of the tree in `build/mutants/<id>/`, run against its test; one line per mutant and a total |
+| `make ci` | all of the above in one run |
 | `make clean` | removes the outputs of the targets above |
-| `make pnr` | OpenROAD flow of the wrapper, then the engine, at their default parameters, sky130hd, 50 MHz, slow and fast corners, in `build/pnr/<top>/`; needs `FLOW_HOME` and `PDK_ROOT`; fails on negative setup or hold slack or a router DRC violation; not part of `make ci` (about 2 minutes for the wrapper, 8 to 11 for the engine on 8 cores) |
-| `make coverage`, `make formal`, `make mutants` | not yet available: each fails |
+| `make pnr` | OpenROAD flow of each top of `PNR_TOPS` (wrapper, engine, tap, prpg, misr, engine64), sky130hd, 50 MHz, slow and fast corners, in `build/pnr/<top>/`; needs `FLOW_HOME` and `PDK_ROOT`; fails on negative setup or hold slack or a router DRC violation; not part of `make ci` |
+| `make netlist` | the flow's synthesis of the engine and of the wrapper at the top-level bench's parameters (`flow/wrapper_chip`), then Icarus with the kit's cell models; not part of `make ci` |
 
 ## Tests
 
@@ -76,10 +117,11 @@ failing test, listed under Known issues). A line that does not parse is a
 failure.
 
 For each test and simulator the runner builds once per top, sources and
-parameters (Verilator with `--binary --timing --assert`, implicit nets and elaboration `$fatal` as errors, random initial state
-`--x-initial unique --x-assign unique`; Icarus with `-g2012`; `-DSIM`, include
-folders `rtl` and `tb`), runs the `pre` command, then the simulation from the
-repository root with `+rundir=<run folder>` and `+seed=<n>` (Verilator adds
+parameters (Verilator with `--binary --timing --assert`, implicit nets and
+elaboration `$fatal` as errors, random initial state `--x-initial unique
+--x-assign unique`; Icarus with `-g2012`; `-DSIM`, include folders `rtl` and
+`tb`), runs the `pre` command, then the simulation from the repository root
+with `+rundir=<run folder>` and `+seed=<n>` (Verilator adds
 `+verilator+rand+reset+2 +verilator+seed+<n>`). A run passes when it exits 0,
 prints a line starting `TEST PASSED` and prints no line containing
 `TEST FAILED`, `%Error`, `%Fatal`, `Assertion failed`, `ERROR:` or `FATAL:`.
@@ -88,50 +130,231 @@ Logs are in `build/run/<simulator>/<test>/log.txt`. The runner prints every
 not counted; one that passes counts as a failure until it leaves the known
 issues.
 
+The test plan (`doc/testplan.rst`) lists what each test checks.
+
 ## Targets
 
-The requirements' targets and what `make test` measured on the latest run
-(both simulators agree; each test prints its `FIGURE:` lines):
+The requirements' targets and what was measured on the latest run, with the
+make target that measured it (both simulators agree; each test prints its
+`FIGURE:` lines):
 
-| target | requirement | measured by `make test` |
+| target | requirement | measured |
 |---|---|---|
-| no lost slot while read latency <= N_TILES - 2 | 0 stall cycles | 0 at latency 1, 14 and with random STALL inside the bound, N_TILES = 16 (`top_runtime`); 0 at latency 2, N_TILES = 4 (`top_corner_n4`); beyond the bound (latency 24 at 16 tiles, 12 at 4 tiles) the stalls are counted and the run time grows by exactly that count |
-| inward run time | N_TILES x PAT_COUNT x (L + 1) + C, C = N_TILES + TAM_LATENCY + 3 (specification, Timing) | equal to the clock at every latency within the bound, START accept to end, and RUN_CYCLES equal (`top_runtime`, `top_corner_n4`, `top_corner_w3`, `engine_seq`) |
-| seeded tile faults reported on the right tile, pattern, beat and mask | >= 95 % of 200 | 100.0 % (200 of 200) at N_TILES = 16, TAM_W = 8 (`top_campaign`) and at N_TILES = 4, TAM_W = 3 (`top_campaign_w3`) |
-| 50 MHz on sky130hd, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | `make pnr`: wrapper setup +9.80 ns (slow) / +11.27 ns (fast), hold +0.24 / +0.11 ns; engine setup +9.16 / +11.42 ns, hold +0.51 / +0.14 ns; both routed, 0 DRC |
-| stuck or swapped cascade wire located to the right tile pair | every one | 18 of 18 at N_TILES = 16, TAM_W = 8 (`top_outward`); 12 of 12 at N_TILES = 4, TAM_W = 3 (`top_outward_w3`) |
+| no lost slot while read latency <= N_TILES - 2 | 0 stall cycles | `make test`: 0 at latency 1, 14 and with random STALL inside the bound, N_TILES = 16 (`top_runtime`); 0 at latency 2, N_TILES = 4, also with STALL bursts of 8 clocks (`top_corner_n4`); 0 at latency 62, N_TILES = 64, with random STALL after record 0 and with 160-clock STALL bursts (`top_n64`); beyond the bound the stalls are counted and the run time grows by exactly that count |
+| inward run time | N_TILES x PAT_COUNT x (L + 1) + C, C = N_TILES + TAM_LATENCY + 3 (specification, Timing) | `make test`: equal to the clock at every latency within the bound, START accept to end, and RUN_CYCLES equal (`top_runtime`, `top_corner_n4`, `top_corner_w3`, `top_n64`, `engine_seq`) |
+| seeded tile faults reported on the right tile, pattern, beat and mask | >= 95 % of 200 | `make test`: 100.0 % (200 of 200) at N_TILES = 16, TAM_W = 8 (`top_campaign`) and at N_TILES = 4, TAM_W = 3 (`top_campaign_w3`); 40 of 40 faulty tiles of a 64-tile run (`top_n64`) |
+| stuck or swapped cascade wire located to the right tile pair | every one | `make test`: 19 of 19 at N_TILES = 16 (`top_outward`), 13 of 13 at N_TILES = 4, TAM_W = 3 (`top_outward_w3`), two faults at once with inactive tiles 12 of 12 and 10 of 10 (`top_outward_multi`, `_w3`), serially through the engine 4 of 4 each (`top_extest_serial`, `_w3`) |
+| 50 MHz on sky130hd, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | `make pnr`, see the table below |
+| coverage of the engine's and the wrapper's RTL | >= 90 % of lines and of branches per top, every cover point hit | `make coverage`: engine 100.0 % of lines (675 of 675) and of branches (335 of 335), wrapper 100.0 % of lines (117 of 117) and of branches (74 of 74), with the 8 unreachable points of `tests/coverage.waive` excluded (defaults of full case statements, an arm of the WIR's select function no caller reaches, elaboration-only functions), each with its reason; 677 cover points, every one hit (counts in the target's output) |
+| proofs | each property proved, unbounded | `make formal`: 16 of 16 tasks PASS, each by k-induction (smtbmc with yices): one visit a tile in every window of N_TILES issues (`herd_tam_seq`, N_TILES 4, 5, 16, 64); no slot and no WPC strobe in a hold for a missing record (`herd_tam_seq` with `herd_tam_tam_port`, TAM_LATENCY 0 and 3); no context read of a tile with a write pending (sequencer, TAM port and checker, N_TILES 4 and 64, TAM_LATENCY 0 and 3); NORMAL transparent, ISOLATE at its safe values and break-before-make (`herd_tam_wrapper` at the default and at an odd set with excluded bits); each property also runs as concurrent SVA in the bound checkers |
+| mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | `make mutants`: 30 of 30 killed (15 in control logic, 15 in datapath), no survivor, none waived, none replaced for a build error; 25 were killed by the suite before, the other 5 by the two tests written for them (`tests/unit_mut.tests`) |
+
+Layout (`make pnr`, sky130hd, 50 MHz, slow corner ss 100 C 1.60 V, fast
+corner ff -40 C 1.95 V; every net routed, 0 router DRC violations in each):
+
+| top | parameters | worst setup slack (slow / fast) | worst hold slack (slow / fast) |
+|---|---|---|---|
+| `herd_tam_wrapper` | defaults | +9.80 / +11.27 ns | +0.24 / +0.11 ns |
+| `herd_tam_engine` | defaults (N_TILES = 16) | +9.16 / +11.42 ns | +0.51 / +0.14 ns |
+| `herd_tam_engine` | N_TILES = 64 (`flow/engine64`) | +8.42 ns, worst of both corners (slow) | +0.15 ns, worst of both corners (fast) |
+| `herd_tam_tap` | defaults (IR_W = 4) | +12.49 / +14.90 ns | +0.52 / +0.15 ns |
+| `herd_tam_prpg` | defaults | +9.56 ns, worst of both corners | +0.15 ns, worst of both corners |
+| `herd_tam_misr` | defaults | +7.38 ns, worst of both corners | +0.12 ns, worst of both corners |
+
+Netlist checks (`make netlist`, run once on the release RTL): the flow's
+synthesis of the engine (6,360 cells) and of the wrapper at the top-level
+bench's parameters (320 cells); in Icarus with the kit's cell models,
+started from X with no initial values, every output of both tops is known
+after reset and the engine's first inward run is correct; `top_inward`
+passes with the engine netlist and the wrapper netlists around the
+behavioural tiles.
+
+## herd_tam_tap: IEEE 1149.1 TAP to the package pins
+
+A companion top, usable alone: an IEEE 1149.1 test access port that brings
+the wrappers' serial port to the package pins, gives the chip's pad
+boundary-scan register its TAP-side controls and lets a tester program and
+run the engine from the pins through a Wishbone bridge, with no processor.
+Chapter `doc/spec_tap.rst`, file list `rtl/tap.f`, bound checker
+`sva/tap_sva.f`, flow settings `flow/tap/`.
+
+- Pins TCK, TMS, TDI, TDO with its output enable, TRST_N, oversampled on
+  `clk` through the synchroniser wrapper; TCK at most clk / 4, each phase at
+  least two clk periods (12.5 MHz at 50 MHz), a figure of the chapter.
+- The 16-state controller; Test-Logic-Reset by `rst_n`, TRST_N or five TCKs
+  with TMS high. IR of `IR_W` bits (3 to 8, default 4), capture 0...01;
+  IDCODE after reset; BYPASS all ones and every undefined opcode.
+- SAMPLE/PRELOAD and EXTEST drive an external pad-register port.
+- WIR_SCAN and WDR_SCAN put the wrapper daisy chain between TDI and TDO: one
+  CaptureWR clock per Capture-DR, one ShiftWR clock per shifting TCK edge,
+  one UpdateWR clock per Update-DR; WRSTN low in Test-Logic-Reset.
+- CTL_ACCESS: single Wishbone B4 pipelined transfers on the TAP's own master,
+  with status (done, ACK, ERR, no response within 256 clocks, busy, refused
+  while busy).
+
+Tests (`make test`, `tests/tap.tests`, 7 tests on both simulators):
+`tap_unit*` compare every output and the controller state with a
+clock-accurate model of the chapter at every clock (every transition, each
+reset route, capture values, the chapter's scan example on the WSC and the
+pad port, every bridge case, resets in shifts, TCK at the limit, at random
+slower phases and beyond the limit); `tap_chip`, `tap_chip_n4` run the
+engine and the wrappers from the pins only (WIR load and readback through
+WIR_SCAN, an inward run programmed and read out through CTL_ACCESS against
+the model, TRST_N in a WIR scan, then a second correct run); `tap_alone`
+drives a chain of wrappers with no engine.
+
+## herd_tam_prpg: LFSR and phase-shifter pattern source
+
+A companion top, usable alone: in series on the TAM's forward path between
+the engine and the wrappers, one registered stage that forwards the engine's
+TAM while idle (the engine's TAM_LATENCY counts it) and, when started,
+drives the inward beat protocol itself with stimulus from a PRPG_W-bit LFSR
+(16, 24 or 32 bits, primitive polynomials from the chapter's table) and a
+phase shifter (each lane the XOR of three stages; lanes separated by at least
+7,669, 1,715,833 and 526,836,568 beats at the three widths). Run time
+N_TILES x PAT_COUNT x (SHIFT_BEATS + 1) + 2 clocks. A START while an engine
+strobe or the engine-busy input is high is refused; an engine strobe during a
+PRPG run is dropped and flagged. Chapter `doc/spec_prpg.rst`, file list
+`rtl/prpg.f`, bound checker `sva/prpg_sva.f`, flow settings `flow/prpg/`.
+
+Tests (`make test`, `tests/prpg.tests`, 24 tests on both simulators): the
+model (`model/herd_tam_prpg_model.py --check`) proves the chapter's
+polynomial, phase and separation tables; unit tests compare the TAM outputs
+clock by clock with the model at N_TILES 4, 5, 16 and 64 and TAM_W 1, 3 and
+8, a full 65,535-beat period at PRPG_W = 16, forwarding bit for bit under
+random engine traffic, the hand-over, every bad register input, aborts at 14
+points and resets in shift beats; chip level (`prpg_chip*`), an engine
+inward run through the stage with the exact run time, a PRPG run in INTEST
+whose stimulus reaches every wrapper exactly as the model says and leaves
+every tile's scan cells in the model's state, then a correct engine run.
+
+## herd_tam_misr: time-shared MISR response compactor
+
+A companion top, usable alone: in parallel on the TAM's return path, it taps
+every tile's WPC strobes and WPO as delivered to the wrappers (from the
+engine or from `herd_tam_prpg`), with a latency-alignment parameter
+(`MISR_LATENCY`, 0 to 3), and adds nothing to the TAM. One SIG_W-bit
+signature per tile (16, 24 or 32 bits, primitive polynomials from the
+chapter's table), updated on every shift slot while armed, all in one
+signature RAM (at most 2,048 bits) with one read-modify-write a clock and no
+slot hazard; lane mask, tile mask and seed (set at ARM in one clock). Ends by
+STOP or a programmed count of shift slots; then a golden compare (fail map)
+and a two-pass majority vote (majority value, count, outlier map, "no
+majority"), together `2 x N_TILES + 1` clocks. Chapter `doc/spec_misr.rst`,
+file list `rtl/misr.f`, bound checker `sva/misr_sva.f`, flow settings
+`flow/misr/`.
+
+Tests (`make test`, `tests/misr.tests`, 27 tests on both simulators): a
+clock-by-clock model of the chapter (`model/herd_tam_misr_model.py`, whose
+`--check` also proves the polynomial table and the chapter's examples)
+against every output in every clock: signatures at each width with random
+WPO in every clock and random slot order, lane and tile masks, the
+read-modify-write at N_TILES = 4 and latency 3, the sweeps with 0, 1,
+several, half and half-plus-one outliers and no majority, every bad input,
+resets in compaction, in the drain and in each sweep. Field self-test at chip
+level (`misr_chip*`) with the PRPG and with the engine driving wrappers in
+INTEST around the behavioural tiles with seeded stuck faults: every fault
+the model calls observable located as an outlier failing the golden compare,
+no fault-free tile flagged; `make test` measured 100 % located at 4, 16 and
+64 tiles (for example 21 of 21 with the PRPG at 64 tiles, the model counting
+1 unobservable fault), and the compaction of an engine inward run matches
+the model.
 
 ## Known issues
 
 Every test registered in `tests/*.tests` passes on both simulators; none is
 marked `xfail`. What is not built, not run or not covered:
 
-- The outward test (`top_outward`, `top_outward_w3`) injects one cascade
-  wire fault at a time, on cascade wires only, with every tile active; more
-  than one wire fault at a time, inactive tiles in an outward run and faults
-  on the other tile outputs are not tested.
-- A serial scan of the WBR in EXTEST is checked in the wrapper's unit test,
-  not through the engine's serial controller.
-- A boundary cell's output mux has two select flops (safe value, then cell
-  or update stage). An instruction change that flips both at one edge
-  (EXTEST to INTEST or ISOLATE and back) can pass the third input for the
-  skew between the two flops; found by design review, not changed.
-- The wrapper gives simultaneous WPC strobes, and WPC with WSC strobes on the
-  WBR in EXTEST, a fixed priority (capture, shift, update; a serial shift
-  takes the serial path) that the specification does not state; the engine
-  never drives them and no test checks them.
-- Fail-count saturation is checked in the checker's unit test only
-  (`engine_checker_n4_sat`); the top-level tests never reach it.
-- `make coverage`, `make formal` and `make mutants` are not built yet and
-  fail when called.
-- `make pnr` has been run at the default parameters only (engine at
-  N_TILES = 16, not 64). The synthesized netlists have not been simulated
-  (one top-level test, and leaving reset from X in Icarus), and no DRC or LVS
-  beyond the router's own check has been run.
-- A one-off probe applied 24 one-line faults to copies of the RTL and ran
-  the Verilator suite: 18 were caught; 3 survivors were argued equivalent (an
-  unread reset value, a redundant fetch flag, a compare gated again
-  downstream). The other 3 (ERR in the clock the fetch timeout expires,
-  FAIL_ADDR's reset value, an over-tight parameter check that Verilator
-  builds reported only as a warning) led to new checks; see the test plan.
+Release 1.0 (engine and wrapper):
 
+- The proofs, coverage figures and mutants cover the engine and the wrapper
+  only; the companion blocks are not in `make formal`, `make coverage` or
+  `make mutants` yet (their tests and bound checkers run in `make test`).
+- `make pnr` for the engine at N_TILES = 64 was run once, on the RTL of the
+  release (unchanged since), and the flow's metrics give the worst slack over
+  both corners only: setup at the slow corner, hold at the fast corner; the
+  other two per-corner figures were not extracted. The same holds for the
+  PRPG and the MISR rows of the layout table.
+- No DRC or LVS beyond the router's own check, no gate-level timing
+  simulation; `make netlist` runs one top-level test (`top_inward`) and an X
+  check of one wrapper and the engine on the synthesized (not the routed)
+  netlists, in Icarus only.
+- The fetch ignores a late ACK only while nothing is outstanding: a pattern
+  slave that still answers after CYC falls (which Wishbone B4 forbids and
+  the specification excludes) could hand a stale record to a run started
+  right after an abort.
+- The specification gives no figure for STALL after record 0. The top-level
+  runs with STALL bursts after record 0 (`top_corner_n4`, `top_n64`) expect
+  0 lost slots on the assumption that the master requests as soon as the
+  prefetch FIFO has room.
+- Not covered by a test: FAIL_ADDR after a stop whose fetch ERR or timeout
+  came at the stop edge (not specified); an ERR at the stop edge + 1; a soft
+  or pin reset during a stopped run's drain; a stop exactly at a stalled
+  issue edge; stop on fail with a stall between the failing slot and the
+  stop edge at the top level.
+- The top-level mode watch (`top_modes`) drives one opcode to every tile at
+  once and does not check WPO in BYPASS (the wrapper unit test does).
+- `top_saturation` now checks FAIL_SKIP = 0xFFFF on the saturated tile; the
+  first-fail fields of a saturated tile with FAIL_SKIP = 0 are checked in
+  the checker's unit test only (`engine_checker_n4_sat`).
+- A table line of `tests/mutants.tsv` is tied to its RTL line: any edit of a
+  mutated line makes `make mutants` fail as stale until the table is redrawn.
+- Four cover points are hit by one test each (`top_saturation` or
+  `top_corner_n4`), so a change of those tests can fail `make coverage`.
+- Coverage runs start from zero initial state (`+verilator+rand+reset+0`):
+  from a random state one run executed an unreachable case default before
+  the first reset edge and counted it. `make test` keeps random initial
+  state.
+- Verilator with random initial state can trip the bound check
+  `a_wrstn_low_in_reset` when a bench's clock has a falling edge at time 0;
+  the PRPG chip bench starts its clock and reset from declared values to
+  avoid it, the other chip benches pass at their fixed seeds.
+- Icarus 13 evaluates `$isunknown` on a memory word picked by a variable
+  index wrongly at some widths; the MISR and netlist benches use
+  `(^x) === 1'bx` instead.
+
+herd_tam_tap:
+
+- The pad boundary-scan register is the integrator's: the unit test uses a
+  10-bit behavioural register and the chip-level test a one-flop stand-in.
+- CTL_ACCESS shares the engine's control slave with no host in the tests;
+  the arbitration with a host is the integrator's and is not tested.
+- TCK beyond the limit is tested for legal states, one-clock enables, no
+  hang and recovery only, as the chapter promises nothing else.
+- If a slave raises ACK and ERR in the same clock (a protocol breach), the
+  chapter says both that RDATA loads the read data and that it is 0 after
+  ERR; the RTL loads the data.
+- The controller-state comparison of `tap_unit*` reads the TAP's internal
+  state net, so those tests run on the RTL only; the routed netlist was run
+  with `tap_alone` and `tap_chip` by hand, not by a make target.
+- `make pnr` was run once, at IR_W = 4.
+
+herd_tam_prpg:
+
+- The engine has no run-busy output, so at chip level the PRPG's
+  `eng_busy_i` is tied low and the hand-over relies on software reading the
+  engine's STATUS.RUN_BUSY first, as the chapter states; the PRPG still
+  refuses a START with an engine strobe on its input in that clock and flags
+  every engine strobe it drops during a run. An engine START while the PRPG
+  runs is the integrator's rule and is not tested.
+- One seed a run (no reseed within a run); inward patterns only (the PRPG
+  forwards the engine's update strobe but never drives one).
+- Not covered: RUN_CYCLES saturation, a reset at the START accept edge or in
+  the start-pulse clock, the exact edge at which `irq_o` changes, a reset
+  during a chip-level PRPG run; the period at PRPG_W = 24 and 32 is proved
+  by the model only (simulation checks a few hundred beats).
+
+herd_tam_misr:
+
+- The layout ran on the RTL just before two syntax rewrites in
+  `herd_tam_misr_obs` and `herd_tam_misr_seq` made for Icarus; a Yosys
+  equivalence check at the default parameters proved both units equal to the
+  laid-out versions, but the flow was not rerun.
+- The first pattern's unload of unknown chain contents is handled by a usage
+  rule of the chapter (one pattern before ARM, or masked lanes); SHIFT_COUNT
+  is 32 bits, so a longer run ends by STOP; no 64-bit signature width.
+- The chapter leaves open, and the tests do not check: the edge that sets a
+  refused command's error bit or ERROR.STROBE (and so their race with a
+  write-one-to-clear in the same clock), what a STOP accepted in the ARM
+  pulse clock or on a count-end edge does, whether an inactive tile can
+  break the compaction rule. SLOT_COUNT saturation is not tested.
