@@ -1513,3 +1513,30 @@ The checker drives the context RAM's read port from the pipeline while
 ``seq_run_busy_i`` is high and from ``regs_diag_index_i`` otherwise, so
 ``chk_diag_ctx_o`` is the context of DIAG_INDEX two edges after the index
 changes (zero for a tile whose valid bit is 0).
+
+Companion blocks
+================
+
+Release 1.0 is the engine and the wrapper. Companion blocks for the same chip
+have chapters of their own; each reuses the package's TAM and WSC types and
+changes neither top:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - top
+     - chapter
+     - attaches to
+   * - ``herd_tam_tap``
+     - ``doc/spec_tap.rst``
+     - the engine's external WSC input and its control slave, or a wrapper
+       chain directly
+   * - ``herd_tam_prpg``
+     - ``doc/spec_prpg.rst``
+     - the TAM's forward path between the engine and the wrappers, as one of
+       the TAM_LATENCY flops
+   * - ``herd_tam_misr``
+     - ``doc/spec_misr.rst``
+     - the TAM's return path, in parallel, tapping WPC and WPO at the
+       wrappers

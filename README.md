@@ -146,7 +146,7 @@ make target that measured it (both simulators agree; each test prints its
 | stuck or swapped cascade wire located to the right tile pair | every one | `make test`: 19 of 19 at N_TILES = 16 (`top_outward`), 13 of 13 at N_TILES = 4, TAM_W = 3 (`top_outward_w3`), two faults at once with inactive tiles 12 of 12 and 10 of 10 (`top_outward_multi`, `_w3`), serially through the engine 4 of 4 each (`top_extest_serial`, `_w3`) |
 | 50 MHz on sky130hd, slow and fast corners | no negative setup or hold slack, every net routed, no router DRC violation | `make pnr`, see the table below |
 | coverage of the engine's and the wrapper's RTL | >= 90 % of lines and of branches per top, every cover point hit | `make coverage`: engine 100.0 % of lines (675 of 675) and of branches (335 of 335), wrapper 100.0 % of lines (117 of 117) and of branches (74 of 74), with the 8 unreachable points of `tests/coverage.waive` excluded (defaults of full case statements, an arm of the WIR's select function no caller reaches, elaboration-only functions), each with its reason; 677 cover points, every one hit (counts in the target's output) |
-| proofs | each property proved, unbounded | `make formal`: 16 of 16 tasks PASS, each by k-induction (smtbmc with yices): one visit a tile in every window of N_TILES issues (`herd_tam_seq`, N_TILES 4, 5, 16, 64); no slot and no WPC strobe in a hold for a missing record (`herd_tam_seq` with `herd_tam_tam_port`, TAM_LATENCY 0 and 3); no context read of a tile with a write pending (sequencer, TAM port and checker, N_TILES 4 and 64, TAM_LATENCY 0 and 3); NORMAL transparent, ISOLATE at its safe values and break-before-make (`herd_tam_wrapper` at the default and at an odd set with excluded bits); each property also runs as concurrent SVA in the bound checkers |
+| proofs | each property proved, unbounded | `make formal`: 16 of 16 tasks PASS, unbounded (the engine's by k-induction with smtbmc and yices, the wrapper's by PDR with abc): one visit a tile in every window of N_TILES issues (`herd_tam_seq`, N_TILES 4, 5, 16, 64); no slot and no WPC strobe in a hold for a missing record (`herd_tam_seq` with `herd_tam_tam_port`, TAM_LATENCY 0 and 3); no context read of a tile with a write pending (sequencer, TAM port and checker, N_TILES 4 and 64, TAM_LATENCY 0 and 3); NORMAL transparent, ISOLATE at its safe values and break-before-make (`herd_tam_wrapper` at the default and at an odd set with excluded bits); each property also runs as concurrent SVA in the bound checkers |
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | `make mutants`: 30 of 30 killed (15 in control logic, 15 in datapath), no survivor, none waived, none replaced for a build error; 25 were killed by the suite before, the other 5 by the two tests written for them (`tests/unit_mut.tests`) |
 
 Layout (`make pnr`, sky130hd, 50 MHz, slow corner ss 100 C 1.60 V, fast
@@ -212,7 +212,11 @@ drives the inward beat protocol itself with stimulus from a PRPG_W-bit LFSR
 (16, 24 or 32 bits, primitive polynomials from the chapter's table) and a
 phase shifter (each lane the XOR of three stages; lanes separated by at least
 7,669, 1,715,833 and 526,836,568 beats at the three widths). Run time
-N_TILES x PAT_COUNT x (SHIFT_BEATS + 1) + 2 clocks. A START while an engine
+N_TILES x PAT_COUNT x (SHIFT_BEATS + 1) + 2 clocks from the START accept
+(`make test`: every PRPG run equals it, for example 1,586 clocks at
+N_TILES = 16 in `prpg_chip`); an engine inward run through the PRPG's stage
+takes the engine's exact run time with the stage counted in TAM_LATENCY
+(2,132 clocks in `prpg_chip`). A START while an engine
 strobe or the engine-busy input is high is refused; an engine strobe during a
 PRPG run is dropped and flagged. Chapter `doc/spec_prpg.rst`, file list
 `rtl/prpg.f`, bound checker `sva/prpg_sva.f`, flow settings `flow/prpg/`.
