@@ -51,7 +51,8 @@ Harness
   action a clock, back to back) that check the bits received on
   ``ext_wso_o`` against the model, and any sequence of external WSC actions
   driven back to back with WSO checked in chosen clocks; the mode watch's
-  expected WIR updates; the chain position of every cascade input cell in a
+  expected WIR updates, per tile, and the model's bypass register of every
+  tile; the chain position of every cascade input cell in a
   serial EXTEST scan and SER_DOUT against the fault-free ring; per-tile
   strobe counts of a stopped run; DIAG_CTX2; the fail walk's count of
   recorded fails; STALL bursts of the pattern slave at edges counted from
@@ -67,16 +68,22 @@ Harness
   ``ext_wso_o`` must equal the chain's return ``wso_i`` every clock; a clock
   watchdog stops a hung test.
 - Mode watch (where the script enables it): every clock, every tile's
-  outputs, core inputs, core clock and scan enable, and WPO where the
-  specification makes it 0, against the instruction in force: core outputs
-  and tile inputs in NORMAL and BYPASS; safe outputs and the input cells'
-  values in INTEST; the update stages' values and safe inputs in EXTEST;
-  safe both ways in ISOLATE; in the intermediate clock of a two-edge change
-  safe both ways with clock and scan enable 0 and WPO 0. The script gives the
-  update stages' and input cells' values (the model's) and, before each WIR
-  update, the next instruction and whether the model expects two edges; the
-  testbench takes the clock with UpdateWR and SelectWIR at the wrappers' WSC
-  as the end of the old instruction.
+  outputs, core inputs, core clock and scan enable, and WPO, against the
+  tile's own instruction in force: core outputs and tile inputs in NORMAL
+  and BYPASS; safe outputs and the input cells' values in INTEST; the update
+  stages' values and safe inputs in EXTEST; safe both ways in ISOLATE; in
+  the intermediate clock of a two-edge change safe both ways with clock and
+  scan enable 0. WPO is 0 in NORMAL, ISOLATE and the intermediate clock, and
+  in BYPASS the tile's parallel bypass register: the script gives the
+  model's value of every tile's register, and from there the watch follows
+  the specification (a WPC shift at the tile's pins in a BYPASS clock loads
+  the WPI at the tile's pins; strobes in any other clock are ignored); after
+  each run the script's value must equal the one the watch followed. The
+  script gives the update stages' and input cells' values (the model's)
+  and, before each WIR update, every tile's next instruction and whether its
+  own select pairs need two edges; the testbench takes the clock with
+  UpdateWR and SelectWIR at the wrappers' WSC as the end of the old
+  instructions, and an UpdateWR the script did not announce fails.
 - The external WSC source (``ext_wsc_i``, ``ext_wsi_i``) is driven like a
   chip-level 1149.1 TAP would: each action changes just after a rising edge
   and is taken by the next one; ``ext_wso_o`` is sampled at the falling edge
@@ -194,6 +201,13 @@ function and fault semantics, and from the specification:
   select first, then takes the other. A change needs two edges when some
   pair is two away (INTEST, EXTEST and ISOLATE among themselves); the model
   checks that every mux is safe in the clock between.
+- Parallel bypass register: an inward run over wrappers in BYPASS, NORMAL
+  and ISOLATE. In BYPASS a tile's shift slot samples the register before
+  the shift (the WPI of its previous shift slot) and loads the beat's
+  stimulus; the capture beat moves nothing; in NORMAL and ISOLATE WPO is 0
+  and the register holds. The register is 0 after ``rst_n``; after WRSTN
+  the model claims no value, as the specification names none. The contexts
+  follow from the records as for an inward run.
 - ``model/herd_tam_gen.py --case <case> --out <rundir>`` writes the files of
   one test.
 
@@ -461,14 +475,33 @@ Tests
        with values away from the safe ones (update stages and input cells),
        then 36 WIR broadcasts that walk through every ordered pair of
        NORMAL, INTEST, EXTEST, ISOLATE, BYPASS and the undefined opcode 0x9
-       (self-changes included), with the mode watch on every clock from the
-       first broadcast to the last: one-edge changes switch at the UpdateWR
+       (self-changes included): one-edge changes switch at the UpdateWR
        edge, the six two-edge ones (INTEST, EXTEST, ISOLATE among
        themselves) show one intermediate clock with every tile's outputs
        and core inputs safe, clock and scan enable 0 and WPO 0, then the new
-       instruction; WIR readback and port check at the end. FIGURE
-       ``mode_changes_watched`` (target 36), ``intermediate_clocks``
-       (target 6), ``mode_watch_clocks``
+       instruction. Then different instructions on different tiles at once:
+       37 chain-long raw WIR scans through the serial controller (two
+       commands of 32 bits, UpdateWR after the last only), tile t following
+       the same closed walk from offset 5t, so that every tile takes every
+       ordered pair once and each update mixes one-edge and two-edge
+       changes; each tile is checked against its own instruction, with the
+       intermediate clock only where its own pairs need one; the CaptureWR
+       of each scan reads every tile's instruction back. Then WPO in
+       BYPASS: three raw scans give the tiles BYPASS, 0x9, NORMAL and
+       ISOLATE in turn (t mod 4, then moved by two, then back), each
+       followed by an inward run (L = 4, 3 patterns, tiles 5 and 10
+       inactive) whose records expect the previous beat's stimulus on every
+       lane: every tile's context, the maps, exact run time and strobes
+       against the model, which follows each tile's bypass register (BYPASS
+       tiles pass, a BYPASS tile whose register was loaded two runs before
+       and held through a run in NORMAL or ISOLATE passes, NORMAL and
+       ISOLATE tiles fail with WPO 0 on every lane), and every clock the
+       watch's WPO check. The mode watch is on every clock from the first
+       broadcast to the last run; WIR readback and port check at the end.
+       FIGURE ``mode_changes_watched`` (target 77), ``intermediate_clocks``
+       (clocks with a tile intermediate, target 43),
+       ``tile_intermediate_clocks`` (summed over the tiles, target 198),
+       ``mode_watch_clocks``
    * - ``top_modes_ext``
      - defaults
      - the intermediate clock with WSC actions in it, through the external
@@ -479,8 +512,8 @@ Tests
        then NORMAL, update stages safe; ISOLATE to EXTEST with ShiftWR
        (data register) from the intermediate clock on: the first shift
        moves nothing, the next 31 bits on WSO are the boundary registers'
-       tail as the model has them. FIGUREs as ``top_modes`` (targets 6
-       and 4)
+       tail as the model has them. FIGUREs as ``top_modes`` (targets 6,
+       4 and 64)
 
 Random STALL and the latency bound. The specification's bound counts the
 read latency plus the STALL clocks before record 0 is accepted. The
@@ -598,9 +631,9 @@ WBR through the external port, a WSC_SEL change in the SER_BUSY window of a
 soft reset, isolation under EXTEST capture; a second
 UpdateWR in the intermediate clock of a two-edge mode change, WPC strobes
 there (the engine cannot place one there), a data-register CaptureWR or
-UpdateWR there, per-tile opcodes that change different tiles differently in
-one update under the mode watch; a stall between the failing slot's
-issue and the stop edge (counted in STALL_CYCLES, the stop does not move);
+UpdateWR there; WPO in BYPASS at ``TAM_W`` below 8 or with
+``TAM_LATENCY`` above 0 (``top_modes`` runs at the defaults); a stall
+between the failing slot's issue and the stop edge (counted in STALL_CYCLES, the stop does not move);
 a fetch ERR or timeout at the stop edge; a saturated tile's first-fail
 fields with FAIL_SKIP 0 (the saturation run uses 0xFFFF).
 
@@ -611,9 +644,9 @@ What was run
 5.052 (with the bound checkers) and Icarus Verilog 13, 42 runs in under
 five minutes including four Verilator builds (the ``N_TILES`` 64 build
 takes about two minutes). The longest runs: ``top_saturation`` about 18 s
-on Verilator and 76 s on Icarus, ``top_n64`` 16 s and 37 s; every other
-run is under 20 s; the runs of all 21 tests sum to 70 s on Verilator and
-238 s on Icarus. Figures:
+on Verilator and 76 s on Icarus, ``top_n64`` 16 s and 37 s, ``top_modes``
+3 s and 25 s; every other run is under 20 s; the runs of all 21 tests sum
+to about 70 s on Verilator and 240 s on Icarus. Figures:
 ``cascade_faults_located`` = 19 of 19 (``top_outward``), 13 of 13
 (``top_outward_w3``), 12 of 12 (``top_outward_multi``), 10 of 10
 (``top_outward_multi_w3``); ``serial_cascade_faults_located`` = 4 of 4
@@ -641,8 +674,32 @@ and after S: 233 (aborted), 234 (aborted), 234 (stopped). ``top_stop_n4``:
 538, 212 (k = 197), 537 (k = 522), 538 (k = 523, too late to stop); at
 latency 6, 216 with 4 stall cycles; with the abort: 211, 212, 212.
 Outward stops: 105 clocks (k = 84, ``top_outward``) and 53 (k = 42,
-``top_outward_w3``). ``top_modes``: 36 WIR updates and 6 intermediate
-clocks over 2,700 watched clocks; ``top_modes_ext``: 6 and 4 over 428.
+``top_outward_w3``). ``top_modes``: 77 WIR updates (36 broadcasts, 37
+per-tile loads, one broadcast and three per-tile loads for the bypass
+runs), 43 clocks with a tile intermediate and 198 tile intermediate clocks
+over 7,788 watched clocks, 252 BYPASS shifts followed; each bypass run
+259 clocks, as the formula; ``top_modes_ext``: 6 updates, 4 and 64
+intermediate clocks over 428.
+
+Negative controls for the per-tile loads and WPO in BYPASS (RTL copies in
+a build folder, one line changed, run on Verilator): each makes
+``top_modes`` fail, and each passes ``top_modes`` and ``top_modes_ext`` as
+they were before those checks:
+
+- a raw WIR scan updating after every part, not the last only (serial
+  controller): at the first per-tile load, the tiles take the half-shifted
+  chain's opcodes (an UpdateWR the script did not announce);
+- WPO showing the bypass register in every instruction (wrapper): WPO not 0
+  in NORMAL once the register holds a value; also the bound checker's
+  idle-WPO assertion, and on Icarus with the watch's WPO checks removed the
+  contexts differ from the model's;
+- the bypass register's lanes rotated by one (TAM wiring): WPO in BYPASS
+  differs from the register the watch follows; with the watch's WPO checks
+  removed, FAIL_MAP and every BYPASS tile's context differ from the
+  model's;
+- the bypass register shifting on WPC shift in every instruction: a tile
+  loaded in NORMAL shows it in the next BYPASS run; with the watch's WPO
+  checks removed, FAIL_MAP differs from the model's.
 
 Negative controls (RTL copies in a build folder, not in the suite), each
 making the named test fail: both selects of a mux flipped in one edge (no

@@ -32,7 +32,7 @@ C_EXTACT, C_EXTSCAN, C_EXTWSOCHK = range(40, 43)
 (C_MEMSIZE, C_SERMAP, C_SERDIFF, C_SERLOCCLR, C_SERLOC, C_CASCEXP,
  C_CASCLOCM, C_STROBETILE, C_WATCH, C_WATCHNEXT, C_WBRSET, C_EXTPUSH,
  C_EXTRUN) = range(43, 56)
-C_WALKFIG, C_STALLBURST, C_WRAT, C_STALLS = range(56, 60)
+C_WALKFIG, C_STALLBURST, C_WRAT, C_STALLS, C_WATCHTILE, C_BYPASS = range(56, 62)
 # C_EXTSCAN flags: SelectWIR, CaptureWR before, UpdateWR after, check WSO.
 EXT_SELECT_WIR, EXT_CAPTURE, EXT_UPDATE, EXT_CHECK = 1, 2, 4, 8
 
@@ -121,6 +121,10 @@ class Bench:
         self.mem_words = case.get("mem_words", MEM_WORDS)
         # Output update stages of every wrapper (safe values out of reset).
         self.upd = model.safe_update_stages(self.params)
+        # Parallel bypass register of every wrapper (0 out of reset; None
+        # once a run strobed it where this model does not follow it, or
+        # after WRSTN, whose effect on it the specification does not name).
+        self.bypass = [0] * self.params.n_tiles
 
     # ---------------------------------------------------------------- setup
     def header(self):
@@ -195,6 +199,7 @@ class Bench:
         self.opcodes = [model.OP_NORMAL] * self.params.n_tiles
         self.modes = [model.MODE_NORMAL] * self.params.n_tiles
         self.upd = model.safe_update_stages(self.params)
+        self.bypass = [None] * self.params.n_tiles
 
     def mode_check(self, cycles=40):
         for tile, mode in enumerate(self.modes):
@@ -307,6 +312,9 @@ class Bench:
         beats = self.shift_beats + 1
         compares = {tile: pats.compares(faults.get(tile, []))
                     for tile in range(params.n_tiles) if (mask >> tile) & 1}
+        for tile in range(params.n_tiles):
+            if (mask >> tile) & 1 and self.modes[tile] == model.MODE_BYPASS:
+                self.bypass[tile] = None
         total = params.n_tiles * pat_count * beats
         first, issued = (model.stop_point(params, pat_count, beats, compares,
                                           mask) if stop else (None, total))
@@ -679,6 +687,7 @@ class Bench:
     def pin_reset(self):
         self.sc.add(C_PINRESET, 4, note="pin reset")
         self.wrappers_reset()
+        self.bypass = [0] * self.params.n_tiles
         self.status = 0
         self.maps = {"FAIL": 0, "ABORT": 0, "DONE": 0, "ACTIVE": 0}
         self.sc.rd("STATUS", 0, note="STATUS at reset")
@@ -1585,32 +1594,187 @@ def load_wbr(bench):
     return chain
 
 
+# Instructions of the mode walks: every defined one and an undefined opcode.
+WALK_OPCODES = [model.OP_NORMAL, model.OP_INTEST, model.OP_EXTEST,
+                model.OP_ISOLATE, model.OP_BYPASS, 0x9]
+
+
+def change_clocks(old_mode, new_mode):
+    """Intermediate clocks (0 or 1) of a change; the model checks that every
+    mux is safe in them."""
+    clocks = model.mode_change(old_mode, new_mode)
+    for pairs in clocks[:-1]:
+        if [model.pair_source(pair) for pair in pairs] != [model.SRC_SAFE] * 2:
+            sys.exit("model: an intermediate clock with a source not safe")
+    return len(clocks) - 1
+
+
+def watch_tiles(bench, opcodes, note):
+    """Queue the watch's expectation for one WIR update that takes tile t
+    from its instruction to opcodes[t]; returns (clocks with a tile in an
+    intermediate clock, intermediate clocks summed over the tiles)."""
+    sc = bench.sc
+    news = [model.opcode_mode(op) for op in opcodes]
+    transits = [change_clocks(old, new) for old, new in zip(bench.modes, news)]
+    sc.add(C_WATCHNEXT, news[0], transits[0],
+           note=f"{note}: tile 0 {news[0]}, {transits[0]} intermediate")
+    for tile in range(1, bench.params.n_tiles):
+        if (news[tile], transits[tile]) != (news[0], transits[0]):
+            sc.add(C_WATCHTILE, tile, news[tile], transits[tile],
+                   note=f"tile {tile} {news[tile]}, {transits[tile]} intermediate")
+    return max(transits), sum(transits)
+
+
+def tile_walk(bench):
+    """Different instructions on different tiles at once: chain-long raw WIR
+    scans (UpdateWR once, after the last part), tile t following the closed
+    walk over every ordered pair from its own offset, so that every tile
+    takes every pair once and each update mixes one-edge and two-edge
+    changes.  The CaptureWR of each scan reads every tile's instruction
+    back.  Returns (updates, clocks with a tile intermediate, tile
+    intermediate clocks)."""
+    n_tiles = bench.params.n_tiles
+    walk = model.euler_circuit(WALK_OPCODES, model.OP_EXTEST)[:-1]
+    offsets = [(5 * tile) % len(walk) for tile in range(n_tiles)]
+    if n_tiles <= len(walk) and len(set(offsets)) != n_tiles:
+        sys.exit("model: two tiles on the same walk offset")
+    updates, clocks, tile_clocks = 0, 0, 0
+    for step in range(len(walk) + 1):
+        opcodes = [walk[(offsets[tile] + step) % len(walk)]
+                   for tile in range(n_tiles)]
+        longest, total = watch_tiles(bench, opcodes, f"per-tile load {step}")
+        bench.wir_scan(opcodes, readback=True)
+        updates += 1
+        clocks += longest
+        tile_clocks += total
+    return updates, clocks, tile_clocks
+
+
+def bypass_state(bench, check):
+    """The model's bypass registers to the watch (with check, the watch's
+    own tracking must agree)."""
+    for tile, value in enumerate(bench.bypass):
+        if value is None:
+            sys.exit(f"model: tile {tile}'s bypass register is not known")
+        bench.sc.add(C_BYPASS, tile, value, 1 if check else 0,
+                     note=f"tile {tile} bypass register {value:02x}")
+
+
+def bypass_run(bench, opcodes, mask, first_expected, label):
+    """Per-tile opcodes of BYPASS, an undefined opcode, NORMAL and ISOLATE
+    by one raw WIR scan, then an inward run on the TAM: in BYPASS each shift
+    slot samples the bypass register (the previous shift's WPI) and loads
+    the beat's stimulus, in NORMAL and ISOLATE WPO is 0 whatever the
+    strobes do.  The records expect the previous beat's stimulus on every
+    lane (first_expected in the first beat), so each tile's context is a
+    TAM wiring check of its own against the model."""
+    params = bench.params
+    sc = bench.sc
+    lanes = params.lanes
+    pat_count, shift_beats = 3, 4
+    watch_tiles(bench, opcodes, label)
+    bench.wir_scan(opcodes, readback=True)
+    stim, expected, masks = [], [], []
+    previous = first_expected
+    words = []
+    for _ in range(pat_count):
+        stim_row, exp_row = [], []
+        for _ in range(shift_beats):
+            value = bench.rng.randrange(1, lanes + 1)
+            while value == previous:
+                value = bench.rng.randrange(1, lanes + 1)
+            stim_row.append(value)
+            exp_row.append(previous)
+            words.append(value | (previous << 8) | (lanes << 16)
+                         | (bench.rng.getrandbits(8) << 24))
+            previous = value
+        stim.append(stim_row)
+        expected.append(exp_row)
+        masks.append([lanes] * shift_beats)
+    base = bench.alloc(len(words))
+    for index, word in enumerate(words):
+        bench.mem[base + index] = word
+    compares, after = model.bypass_compares(params, stim, expected, masks,
+                                            bench.modes, mask, bench.bypass)
+    sc.add(C_PRINT, len(sc.cmds), note=label)
+    bench.program(base, pat_count, mask, shift_beats=shift_beats)
+    bench.start()
+    run_time = params.run_time(pat_count, shift_beats)
+    sc.add(C_WAITIRQ, 4 * run_time + 4000, note="wait for DONE")
+    sc.add(C_RUNTIME, run_time, RT_EXACT, bench.lat[1], bench.lat[2],
+           note=f"run time {run_time}")
+    contexts = {tile: model.context_of(rows) for tile, rows in compares.items()}
+    fail = sum(1 << tile for tile, ctx in contexts.items() if ctx.fail)
+    passing = [tile for tile, ctx in sorted(contexts.items()) if not ctx.fail]
+    for tile, ctx in sorted(contexts.items()):
+        bench.expected_txt.append(
+            f"{label} tile {tile} opcode {opcodes[tile]:x} bypass "
+            f"{bench.bypass[tile]:02x}->{after[tile]:02x}: "
+            f"ctx0={ctx.ctx0():08x} ctx1={ctx.ctx1():08x}")
+    sc.rd("STATUS", model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0),
+          0xFF, note="STATUS after the run")
+    sc.rd("ERROR", 0, model.ERR_ALL)
+    bench.check_maps(fail, 0, mask, mask)
+    sc.add(C_STROBECHK, pat_count, shift_beats, mask & 0xFFFFFFFF, mask >> 32,
+           note="strobes per tile")
+    bench.check_contexts(contexts)
+    bench.expected_txt.append(f"{label}: passing tiles {passing}")
+    bench.bypass = after
+    bypass_state(bench, check=True)
+
+
+def bypass_runs(bench):
+    """Three bypass runs with the instructions moved between the tiles:
+    registers loaded in BYPASS, then held (WPO 0) in NORMAL and ISOLATE
+    through a run's strobes, then shown again in BYPASS; two tiles are out
+    of every run."""
+    n_tiles = bench.params.n_tiles
+    kinds = [model.OP_BYPASS, 0x9, model.OP_NORMAL, model.OP_ISOLATE]
+    mask = bench.all_tiles & ~((1 << 5) | (1 << (n_tiles - 6)))
+    updates = 0
+    for rnd, shift in enumerate((0, 2, 0)):
+        opcodes = [kinds[(tile + shift) % len(kinds)] for tile in range(n_tiles)]
+        bypass_run(bench, opcodes, mask, bench.bypass[0], f"bypass run {rnd}")
+        updates += 1
+    return updates
+
+
 def test_modes(bench):
     """Glitch-free mode change: a sequence of broadcasts through every
-    ordered pair of instructions (an undefined opcode among them), every
-    tile's outputs, core inputs, clock and scan enable checked every clock,
-    with the WBR loaded with known values so that every source shows."""
+    ordered pair of instructions (an undefined opcode among them), then
+    per-tile loads that walk every tile through every pair with the tiles
+    on different pairs at once, then runs on the TAM with tiles in BYPASS,
+    NORMAL and ISOLATE; every tile's outputs, core inputs, clock and scan
+    enable and WPO checked every clock, with the WBR loaded with known
+    values so that every source shows."""
     sc = bench.sc
+    n_tiles = bench.params.n_tiles
     load_wbr(bench)
     # Every ordered pair of instructions, self-changes included.
-    opcodes = [model.OP_NORMAL, model.OP_INTEST, model.OP_EXTEST,
-               model.OP_ISOLATE, model.OP_BYPASS, 0x9]
-    walk = model.euler_circuit(opcodes, model.OP_EXTEST)
+    walk = model.euler_circuit(WALK_OPCODES, model.OP_EXTEST)
     sc.add(C_WATCH, 1, model.MODE_EXTEST, note="watch every clock from here")
+    bypass_state(bench, check=False)
     transits = 0
     for old, new in zip(walk, walk[1:]):
-        old_mode, new_mode = model.opcode_mode(old), model.opcode_mode(new)
-        clocks = model.mode_change(old_mode, new_mode)
-        if len(clocks) == 2:
-            if [model.pair_source(pair) for pair in clocks[0]] != [model.SRC_SAFE] * 2:
-                sys.exit("model: an intermediate clock with a source not safe")
-            transits += 1
-        sc.add(C_WATCHNEXT, new_mode, 1 if len(clocks) == 2 else 0,
-               note=f"{old:x} -> {new:x}: {len(clocks)} edge(s)")
+        clocks = change_clocks(model.opcode_mode(old), model.opcode_mode(new))
+        transits += clocks
+        sc.add(C_WATCHNEXT, model.opcode_mode(new), clocks,
+               note=f"{old:x} -> {new:x}: {clocks + 1} edge(s)")
         bench.broadcast(new)
         sc.add(C_WAIT, 3)
-    sc.add(C_WATCH, 0, 0, len(walk) - 1, transits,
-           note=f"{len(walk) - 1} changes, {transits} in two edges")
+    changes = len(walk) - 1
+    tile_clocks = transits * n_tiles
+    updates, clocks, per_tile = tile_walk(bench)
+    changes += updates
+    transits += clocks
+    tile_clocks += per_tile
+    # The bypass runs start from every tile in NORMAL: no intermediate clock.
+    watch_tiles(bench, [model.OP_NORMAL] * n_tiles, "broadcast NORMAL")
+    bench.broadcast(model.OP_NORMAL)
+    changes += 1 + bypass_runs(bench)
+    sc.add(C_WATCH, 0, tile_clocks, changes, transits,
+           note=f"{changes} changes, {transits} clocks with a tile "
+                f"intermediate, {tile_clocks} tile intermediate clocks")
     bench.readback()
     bench.mode_check(20)
 
@@ -1714,7 +1878,7 @@ def test_modes_ext(bench):
     ext_push_wir(bench, model.OP_NORMAL, note="NORMAL")
     ext_push(bench, WSC_IDLE | WSC_SELECT_WIR | WSC_UPDATE, note="UpdateWR")
     sc.add(C_EXTRUN, note="run the external sequence")
-    sc.add(C_WATCH, 0, 0, changes, transits,
+    sc.add(C_WATCH, 0, transits * n_tiles, changes, transits,
            note=f"{changes} changes, {transits} intermediate clocks")
     sc.wr("WSC_SEL", 0, note="the WSC back to the engine")
     bench.opcodes = [model.OP_NORMAL] * n_tiles

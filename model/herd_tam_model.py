@@ -4,8 +4,8 @@ Tile next-state and output function of the testbench's behavioural tile,
 wrapper boundary register placement and segment stitching, the inward and
 outward beat protocols, the serial boundary-register chain, pattern
 generation, masking, per-tile diagnosis contexts (fail walk included), stop
-on fail, the run-time formula and the wrapper's two-edge mode change.
-Standard library only.
+on fail, the run-time formula, the wrapper's two-edge mode change and the
+parallel bypass register.  Standard library only.
 """
 
 import random
@@ -913,3 +913,37 @@ def select_walk(old_mode, targets):
         edge += 1
         if edge >= len(targets) and pairs == MODE_PAIRS[targets[-1]]:
             return clocks
+
+
+# ---------------------------------------------------------------------------
+# Parallel bypass register (spec: Wrapper boundary register, Strobes in one
+# clock; The TAM; Beats, patterns and records)
+# ---------------------------------------------------------------------------
+
+def bypass_compares(params, stim, expected, mask, modes, active, before):
+    """An inward run over wrappers in BYPASS, NORMAL or ISOLATE.  stim,
+    expected and mask are [pattern][shift beat]; modes and before hold each
+    tile's mode and bypass register at START.  In BYPASS the WPO sampled in
+    a shift slot is the bypass register before that slot's shift, which
+    then takes the beat's stimulus; in NORMAL and ISOLATE WPO is 0 and the
+    strobes are ignored; a capture beat moves nothing.  Returns the compares
+    {tile: [(pattern, beat, fail)]} of the active tiles and every tile's
+    bypass register after the run."""
+    lanes = params.lanes
+    after = list(before)
+    compares = {}
+    for tile in range(params.n_tiles):
+        if not active >> tile & 1:
+            continue
+        if modes[tile] not in (MODE_BYPASS, MODE_NORMAL, MODE_ISOLATE):
+            raise ValueError("a bypass run needs BYPASS, NORMAL or ISOLATE")
+        rows = []
+        for pat, stim_row in enumerate(stim):
+            for beat, value in enumerate(stim_row):
+                wpo = after[tile] if modes[tile] == MODE_BYPASS else 0
+                fail = (wpo ^ expected[pat][beat]) & mask[pat][beat] & lanes
+                rows.append((pat, beat, fail))
+                if modes[tile] == MODE_BYPASS:
+                    after[tile] = value & lanes
+        compares[tile] = rows
+    return compares, after

@@ -89,7 +89,9 @@ module herd_tam_top_tb
     C_WALKFIG    = 56,
     C_STALLBURST = 57,
     C_WRAT       = 58,
-    C_STALLS     = 59
+    C_STALLS     = 59,
+    C_WATCHTILE  = 60,
+    C_BYPASS     = 61
   } cmd_e;
 
   typedef enum int {
@@ -135,6 +137,9 @@ module herd_tam_top_tb
   wpc_t [N_TILES-1:0] eng_wpc;
   logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
   logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
+  logic [TAM_W-1:0] tile_wpi;
+  wpc_t [N_TILES-1:0] tile_wpc;
+  logic [3*N_TILES-1:0] tile_wpc_bits;
 
   wsc_t eng_wsc;
   logic eng_wsi;
@@ -166,6 +171,7 @@ module herd_tam_top_tb
   bit ext_wso_check = 1'b0;
 
   assign eng_wpc_bits  = eng_wpc;
+  assign tile_wpc_bits = tile_wpc;
   assign chip_out_bits = chip_out;
   assign core_in_bits  = core_in;
 
@@ -275,8 +281,8 @@ module herd_tam_top_tb
       .chain_len_i   (chain_len),
       .chip_in_i     (chip_in),
       .casc_in_o     (casc_in),
-      .tile_wpi_o    (),
-      .tile_wpc_o    (),
+      .tile_wpi_o    (tile_wpi),
+      .tile_wpc_o    (tile_wpc),
       .tile_wpo_o    (tile_wpo),
       .chip_out_o    (chip_out),
       .core_in_o     (core_in),
@@ -583,22 +589,33 @@ module herd_tam_top_tb
   endtask
 
   // ---------------------------------------------------------------------------
-  // Mode watch: every tile's outputs, core inputs, core clock and scan enable
-  // (and WPO where it is 0) checked every clock against the instruction in
-  // force, through the WIR updates, with the WBR's update stages and input
-  // cells at values the script gives
+  // Mode watch: every tile's outputs, core inputs, core clock and scan enable,
+  // and WPO (0, or the parallel bypass register in BYPASS) checked every
+  // clock against the tile's own instruction in force, through the WIR
+  // updates, with the WBR's update stages and input cells at values the
+  // script gives
   // ---------------------------------------------------------------------------
   localparam int WatchQueue = 16;
   bit watch_on = 1'b0;
-  // Expected WIR updates in order: the instruction after each and the
-  // number of intermediate clocks before it.
-  tile_mode_e watch_q_mode[WatchQueue];
-  int watch_q_transit[WatchQueue];
+  // Expected WIR updates in order: for each tile the instruction after the
+  // update and the number of intermediate clocks before it (entry e, tile t
+  // at index e * N_TILES + t).
+  int watch_q_mode[WatchQueue*N_TILES];
+  int watch_q_transit[WatchQueue*N_TILES];
   int watch_q_head = 0;
   int watch_q_count = 0;
-  int watch_transit_left = 0;
-  tile_mode_e watch_next = MODE_NORMAL;
+  int watch_transit_left[N_TILES];
+  tile_mode_e watch_next[N_TILES];
   tile_mode_e watch_mode[N_TILES];
+  // Intermediate clocks summed over the tiles.
+  int watch_tile_transits = 0;
+  // The parallel bypass register of each tile, from the model's value
+  // (C_BYPASS) on: in BYPASS a WPC shift at the tile's pins loads WPI at the
+  // next edge; in every other instruction and in an intermediate clock the
+  // strobes are ignored.
+  logic [TAM_W-1:0] bypass_expected[N_TILES];
+  bit bypass_known[N_TILES];
+  int bypass_shifts = 0;
   logic [OUT_W-1:0] upd_expected[N_TILES];
   logic [IN_W-1:0] incell_expected[N_TILES];
   // External WSC actions queued by the script.
@@ -641,6 +658,14 @@ module herd_tam_top_tb
       MODE_BYPASS: begin
         outs_plain = 1'b1;
         ins_plain  = 1'b1;
+        if (bypass_known[tile] && tile_wpo[tile] !== bypass_expected[tile])
+          error($sformatf(
+                "clock %0d, tile %0d in BYPASS: WPO 0x%02h, bypass register 0x%02h",
+                edge_count,
+                tile,
+                tile_wpo[tile],
+                bypass_expected[tile]
+                ));
       end
       MODE_INTEST: begin
         ins_want = incell_expected[tile];
@@ -682,30 +707,49 @@ module herd_tam_top_tb
   endtask
 
   // The WIR update reaches every wrapper at the edge after a clock with
-  // UpdateWR and SelectWIR: from there the next clock is the intermediate
-  // one (two-edge changes) or already the new instruction's.
+  // UpdateWR and SelectWIR: from there each tile's next clock is the
+  // intermediate one (where its own select pairs need two edges) or already
+  // its new instruction's. A WPC shift in this clock acts at the next edge
+  // under the instruction in force in this clock.
   always @(negedge clk) begin
     if (watch_on && rst_n === 1'b1) begin
-      for (int tile = 0; tile < N_TILES; tile++) check_watch(tile, watch_mode[tile]);
+      int longest;
+      for (int tile = 0; tile < N_TILES; tile++) begin
+        check_watch(tile, watch_mode[tile]);
+        if (watch_mode[tile] == MODE_BYPASS && tile_wpc_bits[3*tile+2] === 1'b1) begin
+          bypass_expected[tile] = tile_wpi;
+          bypass_known[tile] = 1'b1;
+          bypass_shifts++;
+        end
+      end
       watch_clocks++;
-      if (watch_transit_left > 0) begin
-        watch_transit_left--;
-        if (watch_transit_left == 0) begin
-          for (int tile = 0; tile < N_TILES; tile++) watch_mode[tile] = watch_next;
+      for (int tile = 0; tile < N_TILES; tile++) begin
+        if (watch_transit_left[tile] > 0) begin
+          watch_transit_left[tile]--;
+          if (watch_transit_left[tile] == 0) watch_mode[tile] = watch_next[tile];
         end
       end
-      if (watch_q_count > 0 && eng_wsc.update_wr === 1'b1 && eng_wsc.select_wir === 1'b1 &&
-          eng_wsc.wrstn === 1'b1) begin
-        watch_next = watch_q_mode[watch_q_head];
-        watch_transit_left = watch_q_transit[watch_q_head];
-        watch_q_head = (watch_q_head + 1) % WatchQueue;
-        watch_q_count--;
-        watch_changes++;
-        watch_transit_clocks += watch_transit_left;
-        for (int tile = 0; tile < N_TILES; tile++) begin
-          watch_mode[tile] = (watch_transit_left > 0) ? MODE_TRANSIT : watch_next;
+      if (eng_wsc.update_wr === 1'b1 && eng_wsc.select_wir === 1'b1 && eng_wsc.wrstn === 1'b1) begin
+        if (watch_q_count == 0) error($sformatf("clock %0d: WIR update not announced", edge_count));
+        else begin
+          longest = 0;
+          for (int tile = 0; tile < N_TILES; tile++) begin
+            watch_next[tile] = tile_mode_e'(watch_q_mode[watch_q_head*N_TILES+tile]);
+            watch_transit_left[tile] = watch_q_transit[watch_q_head*N_TILES+tile];
+            watch_mode[tile] = (watch_transit_left[tile] > 0) ? MODE_TRANSIT : watch_next[tile];
+            watch_tile_transits += watch_transit_left[tile];
+            if (watch_transit_left[tile] > longest) longest = watch_transit_left[tile];
+          end
+          watch_q_head = (watch_q_head + 1) % WatchQueue;
+          watch_q_count--;
+          watch_changes++;
+          watch_transit_clocks += longest;
         end
       end
+    end
+    // rst_n clears every wrapper flop.
+    if (rst_n === 1'b0) begin
+      for (int tile = 0; tile < N_TILES; tile++) bypass_expected[tile] = '0;
     end
   end
 
@@ -1227,15 +1271,22 @@ module herd_tam_top_tb
               (tile_hit < 0) ? 32'h0 : ser_diff_wires[tile_hit], pair, verdict);
         end
         // arg0: 1 starts the watch with every tile in mode arg1, 0 ends it
-        // and checks that arg2 updates and arg3 intermediate clocks were seen.
+        // and checks that arg2 updates, arg3 clocks with a tile in an
+        // intermediate clock and arg1 intermediate clocks summed over the
+        // tiles were seen. The bypass registers are unknown until C_BYPASS.
         C_WATCH: begin
           if (arg[0][0]) begin
-            for (int tile = 0; tile < N_TILES; tile++) watch_mode[tile] = tile_mode_e'(arg[1]);
+            for (int tile = 0; tile < N_TILES; tile++) begin
+              watch_mode[tile] = tile_mode_e'(arg[1]);
+              watch_transit_left[tile] = 0;
+              bypass_known[tile] = 1'b0;
+            end
             watch_clocks = 0;
             watch_transit_clocks = 0;
+            watch_tile_transits = 0;
             watch_changes = 0;
             watch_q_count = 0;
-            watch_transit_left = 0;
+            bypass_shifts = 0;
             chip_in_toggle = 1'b1;
             @(negedge clk);
             watch_on = 1'b1;
@@ -1243,33 +1294,74 @@ module herd_tam_top_tb
             @(negedge clk);
             watch_on = 1'b0;
             chip_in_toggle = 1'b0;
-            if (watch_q_count != 0 || watch_transit_left != 0)
-              error("mode watch ended with a change pending");
-            if (watch_changes != int'(arg[2]) || watch_transit_clocks != int'(arg[3]))
+            value = 0;
+            for (int tile = 0; tile < N_TILES; tile++) begin
+              value += watch_transit_left[tile];
+              bypass_known[tile] = 1'b0;
+            end
+            if (watch_q_count != 0 || value != 0) error("mode watch ended with a change pending");
+            if (watch_changes != int'(arg[2]) || watch_transit_clocks != int'(arg[3]) ||
+                watch_tile_transits != int'(arg[1]))
               error($sformatf(
-                    "mode watch saw %0d updates and %0d intermediate clocks, expected %0d and %0d",
+                    "mode watch saw %0d updates, %0d intermediate clocks, %0d tile intermediate clocks, expected %0d, %0d and %0d",
                     watch_changes,
                     watch_transit_clocks,
+                    watch_tile_transits,
                     arg[2],
-                    arg[3]
+                    arg[3],
+                    arg[1]
                     ));
-            $display("INFO: mode watch: %0d clocks, %0d WIR updates, %0d intermediate clocks",
-                     watch_clocks, watch_changes, watch_transit_clocks);
+            $display(
+                "INFO: mode watch: %0d clocks, %0d WIR updates, %0d intermediate clocks, %0d BYPASS shifts",
+                watch_clocks, watch_changes, watch_transit_clocks, bypass_shifts);
             $display("FIGURE: mode_changes_watched = %0d (target %0d)", watch_changes, arg[2]);
             $display("FIGURE: intermediate_clocks = %0d (target %0d)", watch_transit_clocks,
                      arg[3]);
+            $display("FIGURE: tile_intermediate_clocks = %0d (target %0d)", watch_tile_transits,
+                     arg[1]);
             $display("FIGURE: mode_watch_clocks = %0d (every tile every clock)", watch_clocks);
           end
         end
         // A coming WIR update ends in mode arg0 after arg1 intermediate
-        // clocks (queued in order).
+        // clocks on every tile (queued in order).
         C_WATCHNEXT: begin
           if (watch_q_count == WatchQueue) error("mode watch queue full");
           else begin
             value = (watch_q_head + watch_q_count) % WatchQueue;
-            watch_q_mode[value] = tile_mode_e'(arg[0]);
-            watch_q_transit[value] = int'(arg[1]);
+            for (int tile = 0; tile < N_TILES; tile++) begin
+              watch_q_mode[value*N_TILES+tile]    = int'(arg[0]);
+              watch_q_transit[value*N_TILES+tile] = int'(arg[1]);
+            end
             watch_q_count++;
+          end
+        end
+        // The last queued WIR update ends in mode arg1 after arg2
+        // intermediate clocks on tile arg0.
+        C_WATCHTILE: begin
+          if (watch_q_count == 0) error("no queued WIR update to set a tile in");
+          else if (arg[0] >= N_TILES) error("mode watch of a tile beyond N_TILES");
+          else begin
+            value = (watch_q_head + watch_q_count - 1) % WatchQueue;
+            watch_q_mode[value*N_TILES+int'(arg[0])]    = int'(arg[1]);
+            watch_q_transit[value*N_TILES+int'(arg[0])] = int'(arg[2]);
+          end
+        end
+        // Tile arg0's bypass register holds arg1 (the model's value); with
+        // arg2 bit 0 the watch's own tracking must already agree.
+        C_BYPASS: begin
+          if (!watch_on || arg[0] >= N_TILES) error("bypass register outside the mode watch");
+          else begin
+            value = int'(arg[0]);
+            if (arg[2][0] && (!bypass_known[value] || bypass_expected[value] !== arg[1][TAM_W-1:0]))
+              error($sformatf(
+                    "tile %0d bypass register tracked as 0x%02h (known %0d), model 0x%02h",
+                    value,
+                    bypass_expected[value],
+                    bypass_known[value],
+                    arg[1][TAM_W-1:0]
+                    ));
+            bypass_expected[value] = arg[1][TAM_W-1:0];
+            bypass_known[value] = 1'b1;
           end
         end
         // External WSC actions queued (arg0 the action, arg1 WSI, arg2 bit 0:
@@ -1531,6 +1623,10 @@ module herd_tam_top_tb
     for (int tile = 0; tile < N_TILES; tile++) begin
       mode_expected[tile] = MODE_NORMAL;
       watch_mode[tile] = MODE_NORMAL;
+      watch_next[tile] = MODE_NORMAL;
+      watch_transit_left[tile] = 0;
+      bypass_expected[tile] = '0;
+      bypass_known[tile] = 1'b0;
       upd_expected[tile] = OutSafe;
       incell_expected[tile] = '0;
     end
