@@ -955,7 +955,9 @@ for a software abort: the sequencer's fetch stop pulse is registered at S,
 so CYC is high at most in the clock ending at S + 1 and low from the clock
 ending at S + 2 on, no request is accepted after S + 1, the FIFO is emptied
 and later ACK and ERR are ignored; an ERR sampled at S, or a timeout
-expiring in the clock ending at S, still sets its error bit. A stop is
+expiring in the clock ending at S, still sets its error bit and FAIL_ADDR,
+while an ERR sampled at S + 1 (CYC may still be high) comes after the stop
+and is ignored like a later ACK: no error bit, FAIL_ADDR stays 0. A stop is
 neither an abort nor an error: STATUS.STOPPED reads 1, ABORTED 0, ABORT_CAUSE
 0; RUN_END, IRQ_STATUS.DONE, RUN_CYCLES, STALL_CYCLES and the control-slave
 stall after the end edge behave as for a normal end.

@@ -294,7 +294,29 @@ Tests
        ending at S the run stops with FETCH_TIMEOUT set; runs with no
        failing compare and the bit set take exactly the normal time
        (inward, outward with a partial mask, and inward with a slow fetch:
-       plus STALL_CYCLES). Fail walk through the engine: one tile failing
+       plus STALL_CYCLES). Stop around a stall of the issue stage, with a
+       record (pattern 1, shift beat 2) that the pattern memory holds back
+       and answers at a chosen edge, the issue edges modelled from the ACK
+       edges on the pattern bus: S at the stall's first clock (held through
+       the run's end, or for that clock only), S inside a stall that began at
+       If + 1 and at its last clock, one lost slot at each edge If + 1 to
+       If + 1 + TL (at the last the record is usable at S, where the stop
+       wins), three lost slots before If: every strobe at its modelled edge,
+       S = If + 2 + TL, the end edge, RUN_CYCLES = N + k + 2 TL + 5 plus the
+       stall clocks before If, STALL_CYCLES the lost slots before S, status,
+       maps, contexts and the pattern bus as above, and the held record's ACK
+       at the intended edge. SOFT_RESET taken at S (aborted, cause 3) and at
+       each edge S + 1 to Es (the run ends stopped, every register as after
+       a stop): WRSTN high up to the end edge, then low for exactly
+       WRSTN_CLOCKS clocks from the clock ending at Es + 2 or Es + 3. Pin
+       reset asserted in each clock of the drain (ending at S + 1 to Es): up
+       to it the strobes of the slots issued before S only and CYC low from
+       the clock ending at S + 2, no end; WRSTN low and no strobe or request
+       in reset; then every register at its reset value, 3 N idle clocks and
+       a stopped run checked in full. A fetch ERR sampled at S + 1: the run
+       ends stopped with no error bit and FAIL_ADDR 0;
+       after an ERR or a timeout at S, FAIL_ADDR is the failing request's
+       address. Fail walk through the engine: one tile failing
        in four beats, another in two, reruns with FAIL_SKIP 0 to 5 (0, 1, 2
        and 5 at 64 tiles, whose stop runs have two patterns instead of
        three), then FAIL_SKIP 0xFFFF (nothing recorded, first_valid 0, count
@@ -348,8 +370,28 @@ Decisions where the specification is silent
   ending at Ax + 2, no request accepted after Ax + 1 (the specification's
   stop paragraph says the fetch stops as for a software abort).
 - FAIL_ADDR after a stop whose ERR or timeout came at S, too late to abort,
-  is not checked (the specification names only the error bit there); the
-  bench prints it.
+  is the failing request's address: the error bit is set, and the Registers
+  section defines FAIL_ADDR as the address of the request that got ERR or
+  timed out.
+- An ERR sampled at S + 1, the last clock in which CYC may be high, comes
+  after the stop and is ignored like a later ACK (specification, Timing):
+  no error bit, FAIL_ADDR 0, the run ends stopped. Where CYC is already low
+  in that clock the ERR cannot be sampled; the bench prints a note and
+  expects the same outcome.
+- A SOFT_RESET whose abort is taken after S is ignored like an ABORT there:
+  the run ends stopped and keeps a stopped run's registers (a soft reset
+  keeps register values). Its WRSTN follows the end edge: the pulse to the
+  serial unit in one of the two clocks after the end edge (as decided above
+  for a busy run), WRSTN low in the WRSTN_CLOCKS clocks after the pulse.
+- A held record: the bench clears the memory's hang at the negative edge
+  before edge X, so the memory raises ACK at X and the engine samples it at
+  X + 1. Expected issue edges come from the ACK edges the pattern bus shows:
+  a record is usable from the edge after the one that sampled its ACK (as
+  the Timing section puts it for record 0), and a record never answered
+  holds the issue stage for good.
+- A stop taken in a stalled clock: the clock ending at S, where the stop is
+  taken, is not a lost slot (as for an abort during a stall), so a stall
+  that starts at S adds nothing to STALL_CYCLES.
 - The fetch faults at S - 1 and S are placed from a probe run with the same
   fixed read latency and no fault: the pattern bus's timing before S does
   not depend on the compares, so a record's response edge in the probe is
@@ -366,14 +408,14 @@ Decisions where the specification is silent
   shortest revisit (N_TILES = 4, TAM_LATENCY = 3) runs in ``engine_seq_n4_tl3``
   with the engine's bound pending-write assertion.
 - At N_TILES = 64 the engine bench reads the contexts of the failing tiles
-  and of every seventh tile after a failing run, to keep the run short.
+  and of every seventh tile after a failing run, to keep the run short. For
+  the same reason its lost slot between If and S falls at If + 1 and
+  If + 1 + TL only, its SOFT_RESET is taken at S, S + 1 and Es only, and its
+  pin reset falls in the drain's first and last clocks only.
 
 Not covered by the engine unit tests
 ------------------------------------
 
-- A stop taken while the issue stage is stalled at S exactly (the
-  slow-fetch stop run places the stall at random).
-- An ERR sampled at S + 1, while CYC may still be high.
-- A soft reset or a pin reset during a stopped run's drain.
+- A fetch timeout expiring in the clock ending at S + 1.
 - Fail-count saturation through the whole engine (checker unit only, at
   N_TILES = 4).

@@ -105,11 +105,20 @@ module herd_tam_fetch_sva
     (seq_fetch_pop_i && !fifo_flush) |-> fetch_seq_valid_o)
   else $error("fetch: FIFO pop while empty");
 
+  // An ERR in the clock of the sequencer's fetch stop pulse comes after the
+  // run's end or stop and is ignored like a late ACK.
   a_cyc_dropped_after_err :
   assert property (@(posedge clk) disable iff (sva_in_reset)
-    (pat_cyc_o && pat_err_i && (fetch_outstanding_q != '0) && !regs_run_start_i)
+    (pat_cyc_o && pat_err_i && (fetch_outstanding_q != '0) && !regs_run_start_i &&
+     !seq_fetch_stop_i)
     |=> (!pat_cyc_o && fetch_err_o))
   else $error("fetch: CYC not dropped, or no error pulse, after ERR");
+
+  a_err_ignored_at_stop :
+  assert property (@(posedge clk) disable iff (sva_in_reset)
+    (pat_cyc_o && pat_err_i && seq_fetch_stop_i && !regs_run_start_i)
+    |=> (!pat_cyc_o && !fetch_err_o))
+  else $error("fetch: ERR in the fetch stop clock not ignored");
 
   a_cyc_dropped_after_timeout :
   assert property (@(posedge clk) disable iff (sva_in_reset) fetch_timeout_o |-> !pat_cyc_o)

@@ -1,9 +1,8 @@
 // Engine-level sequencer test of herd_tam_engine with the behavioural pattern
-// memory and host: slot order and beat kinds on the WPC strobes, WPI timing,
-// no strobe while idle, in the prefill window or in a stall, exact run cycle
-// counts, software abort in every phase and every START refusal. WPO returns
-// the expected value (junk on masked lanes) except where the bench injects a
-// failing tile or beat: stop on fail at chosen slots and the fail walk.
+// memory and host: slot order, beat kinds, WPI timing, stalls, exact run
+// lengths, aborts, START refusals, pin and soft resets. WPO returns the
+// expected value (junk on masked lanes) except where the bench injects failing
+// beats: stop on fail (also around stalls and fetch faults) and the fail walk.
 module tb_engine_seq #(
     parameter int N_TILES = 16,
     parameter int TAM_W = 8,
@@ -337,6 +336,27 @@ module tb_engine_seq #(
   // Sampled after the quiet-count monitor above has updated for this edge.
   always @(negedge clk) if (rst_n) pat_quiet_ring[(now_edge()-1)%PAT_RING] = pat_quiet_clocks;
 
+  // WRSTN low clocks of the current run (cleared by start_run): how many,
+  // and the edges ending the first and the last.
+  int wrstn_low_clocks = 0;
+  longint wrstn_first_low = -1;
+  longint wrstn_last_low = -1;
+  always @(posedge clk) begin
+    if (rst_n && wsc.wrstn === 1'b0) begin
+      if (wrstn_first_low < 0) wrstn_first_low = now_edge();
+      wrstn_last_low = now_edge();
+      wrstn_low_clocks++;
+    end
+  end
+
+  // A held record: the pattern memory answers it only once the bench clears
+  // hang_en; cleared at the negative edge before hold_release_edge, so the
+  // memory raises ACK at that edge and the engine samples it one edge later.
+  longint hold_release_edge = -1;
+  always @(negedge clk) begin
+    if (rst_n && hold_release_edge >= 0 && now_edge() == hold_release_edge) u_mem.hang_en = 1'b0;
+  end
+
   // Control slave stall: counted every clock.
   int ctl_stall_clocks = 0;
   longint ctl_stall_last_edge = 0;
@@ -396,6 +416,9 @@ module tb_engine_seq #(
     log_count = 0;
     wpi_changes = 0;
     irq_rise_edge = -1;
+    wrstn_low_clocks = 0;
+    wrstn_first_low = -1;
+    wrstn_last_low = -1;
     for (int r = 0; r < REC_LOG; r++) begin
       rec_accept_edge[r] = -1;
       rec_resp_edge[r]   = -1;
@@ -909,6 +932,29 @@ module tb_engine_seq #(
     return -1;
   endfunction
 
+  // Issue edges of the run's slots by the specification's stall rule: each
+  // slot issues one edge after the one before it (slot 0 at I0), except that
+  // the first slot of a shift beat waits for its record, which is usable from
+  // the edge after the one that sampled its ACK on the pattern bus; a record
+  // never answered holds the issue stage for good (NEVER).
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
+  longint model_issue_edge[LOG_MAX];
+  function automatic void model_issue_edges(input int slots, input longint i0);
+    longint issue_edge;
+    int beat, record;
+    issue_edge = i0 - 1;
+    for (int j = 0; j < slots && j < LOG_MAX; j++) begin
+      if (issue_edge != NEVER) issue_edge++;
+      beat = slot_beat(j);
+      if (j % N_TILES == 0 && beat >= 0 && issue_edge != NEVER) begin
+        record = (j / (N_TILES * run_kind_beats)) * run_beats + beat;
+        if (record >= REC_LOG || rec_resp_edge[record] < 0) issue_edge = NEVER;
+        else if (rec_resp_edge[record] + 1 > issue_edge) issue_edge = rec_resp_edge[record] + 1;
+      end
+      model_issue_edge[j] = issue_edge;
+    end
+  endfunction
+
   // Expected contexts and fail map after the first issued_slots slots.
   function automatic void model_contexts(input int issued_slots);
     logic [7:0] bits;
@@ -954,6 +1000,15 @@ module tb_engine_seq #(
   // bench_fixed_latency: a fixed read latency instead of a random one within
   // the bound.
   bit bench_cmd_start = 1'b0;
+  // bench_cmd_soft_reset: the CTRL write is a SOFT_RESET instead of an ABORT.
+  // bench_hold_record: a record the pattern memory holds back (-1: none),
+  // answered so that the first slot of its beat issues bench_hold_clocks
+  // clocks late (HOLD_FOREVER: not answered during the run); inward runs
+  // with every tile active and a stop only.
+  localparam int HOLD_FOREVER = 1 << 30;
+  bit bench_cmd_soft_reset = 1'b0;
+  int bench_hold_record = -1;
+  int bench_hold_clocks = 0;
   int bench_fetch_at = NO_ABORT;
   bit bench_fetch_is_timeout = 1'b0;
   logic [31:0] bench_fetch_addr = 32'h0;
@@ -979,11 +1034,12 @@ module tb_engine_seq #(
                            input bit outward, input logic [63:0] mask, input bit stop_bit,
                            input logic [15:0] skip, input int abort_delta, input bit mode_write,
                            input bit slow);
-    logic [31:0] base, exp_status, exp_error, fail_addr;
+    logic [31:0] base, exp_status, exp_error;
     longint i0, if_edge, stop_edge, cmd_edge, soft_ax, fetch_event, fetch_ax, ax, cut;
     longint end_edge, last_issue, accept, first_high, abort_limit;
-    int slots, k, issued, stalls, exp_stalls, stall_before, cause;
-    bit stopped, aborted, ignored, can_stop, fetch_abort;
+    int slots, k, issued, stalls, exp_stalls, stall_before, cause, hold_slot;
+    longint hold_t0, hold_resp;
+    bit stopped, aborted, ignored, can_stop, fetch_abort, fetch_late, hold;
     string outcome;
     rec_t  rec;
     base = 32'h0000_D000;
@@ -1016,7 +1072,16 @@ module tb_engine_seq #(
     pat_cyc_after = -1;
     pat_req_after = 0;
     stall_before = ctl_stall_clocks;
+    hold = (bench_hold_record >= 0);
+    if (hold) begin
+      u_mem.hang_en   = 1'b1;
+      u_mem.hang_addr = base + 32'(4 * bench_hold_record);
+    end
     start_run(base, patterns, beats, outward, mask);
+    hold_slot = hold ? first_slot_of_record(bench_hold_record, beats, run_kind_beats) : 0;
+    hold_t0   = start_edge + N_TILES + 1 + hold_slot;
+    if (hold && bench_hold_clocks < HOLD_FOREVER)
+      hold_release_edge = hold_t0 + bench_hold_clocks - 2;
     if (mode_write) begin
       wr(REG_RUN_MODE,
          (32'(outward) << RUN_MODE_OUTWARD) | (32'(!stop_bit) << RUN_MODE_STOP_ON_FAIL));
@@ -1032,7 +1097,9 @@ module tb_engine_seq #(
     if (abort_delta != NO_ABORT && k >= 0) begin
       cmd_edge = stop_edge + abort_delta;
       while (now_edge() < cmd_edge - 3) @(posedge clk);
-      wr(REG_CTRL, 32'h1 << (bench_cmd_start ? CTRL_START : CTRL_ABORT));
+      wr(REG_CTRL,
+         32'h1 << (bench_cmd_start ? CTRL_START : bench_cmd_soft_reset ? CTRL_SOFT_RESET :
+                   CTRL_ABORT));
       accept = u_host.burst_accept_edge[0];
       checks++;
       if (accept + 1 != cmd_edge)
@@ -1046,8 +1113,29 @@ module tb_engine_seq #(
     u_mem.stall_pct = 0;
     u_mem.err_en = 1'b0;
     u_mem.hang_en = 1'b0;
+    hold_release_edge = -1;
     pat_quiet_limit = 0;
     check_strobes(name, slots, 1'b1, stalls);
+    if (hold) begin
+      // The issue edges follow from the held record's ACK on the pattern bus;
+      // the bench checks that it came where the stall was meant to end.
+      model_issue_edges(slots, i0);
+      if (k >= 0) if_edge = model_issue_edge[k];
+      stop_edge  = if_edge + 2 + TAM_LATENCY;
+      last_issue = model_issue_edge[slots-1];
+      hold_resp  = rec_resp_edge[bench_hold_record];
+      checks++;
+      if (bench_hold_clocks >= HOLD_FOREVER ? hold_resp >= 0 :
+          hold_resp != hold_t0 + bench_hold_clocks - 1)
+        fail_now($sformatf(
+                 "%s: bench timing, held record %0d answered at edge %0d (its slot due at %0d, hold %0d clocks)",
+                 name,
+                 bench_hold_record,
+                 hold_resp,
+                 hold_t0,
+                 bench_hold_clocks
+                 ));
+    end
     if (slow && k >= 0 && k < log_count) begin
       // Every tile active: strobe j is slot j.
       if_edge   = log_edge[k] - 1;
@@ -1061,7 +1149,14 @@ module tb_engine_seq #(
       fetch_event = stop_edge + bench_fetch_at;
       fetch_ax = fetch_event + 1;
       checks++;
-      if (pat_fail_edge != fetch_event ||
+      if (bench_fetch_at > 0 && pat_fail_edge < 0 && pat_cyc_ring[fetch_event%PAT_RING] === 1'b0)
+        $display(
+            "NOTE: %s: CYC low in the clock ending at S + %0d: the %0s cannot be sampled there",
+            name,
+            bench_fetch_at,
+            bench_fetch_is_timeout ? "timeout" : "ERR"
+        );
+      else if (pat_fail_edge != fetch_event ||
           (bench_fetch_is_timeout ? pat_reach_edge : pat_err_edge) != fetch_event)
         fail_now($sformatf(
                  "%s: bench timing, the pattern bus shows ERR at edge %0d and the count at the limit at %0d, wanted %0s at S %0d = %0d",
@@ -1094,7 +1189,10 @@ module tb_engine_seq #(
       cut = aborted ? ax : stop_edge;
       end_edge = cut + TAM_LATENCY + 2;
       issued = 0;
-      if (slow) begin
+      if (hold) begin
+        for (int j = 0; j < slots && j < LOG_MAX; j++) if (model_issue_edge[j] < cut) issued++;
+        exp_stalls = int'(cut - i0) - issued;
+      end else if (slow) begin
         for (int s = 0; s < log_count && s < LOG_MAX; s++) if (log_edge[s] <= cut) issued++;
         exp_stalls = int'(cut - i0) - issued;
       end else begin
@@ -1125,15 +1223,39 @@ module tb_engine_seq #(
                end_edge,
                k
                ));
+    if (hold) begin
+      // Every tile active: strobe j is slot j, sampled the edge after it issued.
+      for (int j = 0; j < issued && j < log_count && j < LOG_MAX; j++) begin
+        checks++;
+        if (log_edge[j] != model_issue_edge[j] + 1) begin
+          fail_now($sformatf(
+                   "%s: slot %0d strobed at edge %0d, expected %0d (held record %0d)",
+                   name,
+                   j,
+                   log_edge[j],
+                   model_issue_edge[j] + 1,
+                   bench_hold_record
+                   ));
+          break;
+        end
+      end
+    end
     if (stopped && !slow) begin
       checks++;
-      if (end_edge - start_edge != longint'(N_TILES + k + 2 * TAM_LATENCY + 5))
+      // Stall clocks before If add to the stop's run time; later ones do not.
+      if (end_edge - start_edge != longint'(N_TILES + k + 2 * TAM_LATENCY + 5) +
+          (hold ? if_edge - (i0 + k) : 0))
         fail_now($sformatf("%s: bench: stop end edge off the formula", name));
       if (end_edge != if_edge + 2 * TAM_LATENCY + 4)
         fail_now($sformatf("%s: bench: stop end edge not If + 2 TL + 4", name));
     end
-    exp_error = 32'h0;
-    if (fetch_event >= 0) exp_error[bench_fetch_is_timeout?ERR_TIMEOUT : ERR_FETCH] = 1'b1;
+    // A fetch ERR or timeout at the stop or abort edge or earlier sets its
+    // bit and FAIL_ADDR; one after it (S + 1, while CYC may still be high)
+    // is ignored like a later response (an assumption of the test plan).
+    fetch_late = (fetch_event >= 0) && (aborted || stopped) && (fetch_event > cut);
+    exp_error  = 32'h0;
+    if (fetch_event >= 0 && !fetch_late)
+      exp_error[bench_fetch_is_timeout?ERR_TIMEOUT : ERR_FETCH] = 1'b1;
     if (cmd_edge >= 0 && bench_cmd_start) exp_error[ERR_START_BUSY] = 1'b1;
     exp_status = 32'h0;
     exp_status[STATUS_RUN_END] = 1'b1;
@@ -1145,15 +1267,12 @@ module tb_engine_seq #(
     expect_rd(REG_ERROR, exp_error, $sformatf("%s: ERROR", name));
     expect_rd(REG_IRQ_STATUS, (32'h1 << IRQ_DONE) | (32'(exp_error != 0) << IRQ_ERROR), $sformatf(
               "%s: IRQ_STATUS", name));
-    // FAIL_ADDR: cleared by START, the request's address after a fetch abort;
-    // not checked for an ERR or timeout that the stop made too late to abort.
-    if (fetch_event < 0) expect_rd(REG_FAIL_ADDR, 32'h0, $sformatf("%s: FAIL_ADDR", name));
-    else if (aborted && fetch_abort)
-      expect_rd(REG_FAIL_ADDR, bench_fetch_addr, $sformatf("%s: FAIL_ADDR", name));
-    else begin
-      rd(REG_FAIL_ADDR, fail_addr);
-      $display("NOTE: %s: FAIL_ADDR 0x%08h after a stop with a late fetch fault", name, fail_addr);
-    end
+    // FAIL_ADDR: cleared by START; the failing request's address wherever
+    // its error bit is set (a fetch abort, or an ERR or timeout at S that
+    // the stop made too late to abort); 0 for one after the stop edge.
+    if (fetch_event < 0 || fetch_late)
+      expect_rd(REG_FAIL_ADDR, 32'h0, $sformatf("%s: FAIL_ADDR", name));
+    else expect_rd(REG_FAIL_ADDR, bench_fetch_addr, $sformatf("%s: FAIL_ADDR", name));
     expect_rd(REG_RUN_CYCLES, 32'(end_edge - start_edge), $sformatf("%s: RUN_CYCLES", name));
     expect_rd(REG_STALL_CYCLES, 32'(exp_stalls), $sformatf("%s: STALL_CYCLES", name));
     expect_rd(REG_ACTIVE_MAP0, run_mask[31:0], $sformatf("%s: ACTIVE_MAP0", name));
@@ -1219,13 +1338,32 @@ module tb_engine_seq #(
     end
     if (pat_cyc !== 1'b0) fail_now($sformatf("%s: pattern CYC high after the run", name));
     if (u_mem.violation_count != 0) fail_now($sformatf("%s: pattern bus violations", name));
+    if (cmd_edge >= 0 && bench_cmd_soft_reset) begin
+      // The soft reset's WRSTN waits for the run's end edge, so that every
+      // slot in flight is sampled in INTEST; then WRSTN_CLOCKS clocks low,
+      // starting with the pulse to the serial unit in one of the two clocks
+      // after the end edge.
+      checks++;
+      if (wrstn_low_clocks != WRSTN_CLOCKS ||
+          wrstn_last_low - wrstn_first_low != WRSTN_CLOCKS - 1 ||
+          wrstn_first_low < end_edge + 2 || wrstn_first_low > end_edge + 3)
+        fail_now($sformatf(
+                 "%s: WRSTN low %0d clocks, from the clock ending at %0d to %0d; expected %0d clocks from end edge %0d + 2 or + 3",
+                 name,
+                 wrstn_low_clocks,
+                 wrstn_first_low,
+                 wrstn_last_low,
+                 WRSTN_CLOCKS,
+                 end_edge
+                 ));
+    end
     check_all_contexts(name);
     if (aborted) outcome = $sformatf("aborted (cause %0d)", cause);
     else if (stopped) outcome = ignored ? "stopped, abort ignored" : "stopped";
     else outcome = ignored ? "abort ignored, completed" : "completed";
     $display("NOTE: %s: first failing slot %0d, %0s, %0d slots issued, %0d clocks", name, k,
              outcome, issued, end_edge - start_edge);
-    if (stopped && !slow && abort_delta == NO_ABORT && fetch_event < 0)
+    if (stopped && !slow && !hold && abort_delta == NO_ABORT && fetch_event < 0)
       $display(
           "FIGURE: %s_stop_cycles_n%0d_tl%0d = %0d (N + k + 2 TL + 5 = %0d)",
           name,
@@ -1241,6 +1379,9 @@ module tb_engine_seq #(
     bench_fail_skip = 16'h0;
     bench_fetch_timeout = 16'h0;
     bench_cmd_start = 1'b0;
+    bench_cmd_soft_reset = 1'b0;
+    bench_hold_record = -1;
+    bench_hold_clocks = 0;
     bench_fetch_at = NO_ABORT;
     bench_fetch_is_timeout = 1'b0;
     bench_fixed_latency = 0;
@@ -1252,6 +1393,15 @@ module tb_engine_seq #(
     fault_record[fault_count] = record;
     fault_bits[fault_count]   = bits;
     fault_count++;
+  endtask
+
+  // A failing beat at inward slot j, which must be a shift slot.
+  task automatic add_fault_at_slot(input string name, input int slot, input int beats,
+                                   input int kind_beats, input logic [TAM_W-1:0] bits);
+    checks++;
+    if (slot < 0 || (slot / N_TILES) % kind_beats >= beats)
+      fail_now($sformatf("%s: bench, slot %0d is not a shift slot", name, slot));
+    add_fault(slot % N_TILES, record_of_slot(slot, beats, kind_beats), bits);
   endtask
 
   // Tile and record of slot j in a run of beats shift beats (kind_beats per
@@ -1464,6 +1614,11 @@ module tb_engine_seq #(
   // edge, then the reset synchroniser's two clocks and a margin.
   task automatic pin_reset(input string name, input int reset_clocks);
     @(negedge clk);
+    pin_reset_now(name, reset_clocks);
+  endtask
+
+  // The same from the current negative edge.
+  task automatic pin_reset_now(input string name, input int reset_clocks);
     rst_n = 1'b0;
     for (int i = 0; i < reset_clocks; i++) begin
       @(negedge clk);
@@ -1478,6 +1633,134 @@ module tb_engine_seq #(
     idle_checking = 1'b1;
     clocks(3 * N_TILES);
     idle_checking = 1'b0;
+  endtask
+
+  // A stop with a fetch ERR sampled at S - shift, at a fixed read latency.
+  // A fault-free probe run logs the edge that samples each record's ACK; the
+  // first failing slot is then placed so that a record needed only after S
+  // has its ERR sampled at S - 1 (the abort is taken at S and wins: cause 1),
+  // at S (the stop stands, FETCH_ERR and FAIL_ADDR are still set) or at
+  // S + 1 (after the stop: ignored).
+  task automatic stop_err_run(input int shift, input int patterns, input int beats,
+                              input int kind_beats, input logic [63:0] mask);
+    int lat, found, k_err;
+    string tag, probe_tag;
+    // The probe names of S - 1 and S keep their earlier form.
+    if (shift > 0) begin
+      tag = "sm1";
+      probe_tag = "1";
+    end else if (shift == 0) begin
+      tag = "s";
+      probe_tag = "0";
+    end else begin
+      tag = "sp1";
+      probe_tag = "p1";
+    end
+    found = -1;
+    k_err = -1;
+    lat   = 1;
+    for (int attempt = 0; attempt < 3 && found < 0; attempt++) begin
+      lat = (attempt == 0) ? N_TILES / 2 : (attempt == 1) ? 1 : N_TILES - 2;
+      bench_fixed_latency = lat;
+      fault_run($sformatf("stop_err_probe_%0s_lat%0d", probe_tag, lat), patterns, beats, 1'b0, mask,
+                1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      for (int r = 4; r < patterns * beats && found < 0; r++) begin
+        int k_try;
+        if (rec_resp_edge[r] < 0) continue;
+        k_try = int'(rec_resp_edge[r] - last_i0) + shift - 2 - TAM_LATENCY;
+        if (k_try < 0 || (k_try / N_TILES) % kind_beats >= beats) continue;
+        if (first_slot_of_record(r, beats, kind_beats) < k_try + 2 + TAM_LATENCY) continue;
+        found = r;
+        k_err = k_try;
+      end
+    end
+    checks++;
+    if (found < 0) begin
+      fail_now($sformatf("stop with ERR at S - %0d: bench found no record to place", shift));
+    end else begin
+      add_fault(k_err % N_TILES, record_of_slot(k_err, beats, kind_beats), TAM_W'(LANES));
+      u_mem.err_en = 1'b1;
+      u_mem.err_addr = 32'h0000_D000 + 32'(4 * found);
+      bench_fetch_at = -shift;
+      bench_fetch_is_timeout = 1'b0;
+      bench_fetch_addr = 32'h0000_D000 + 32'(4 * found);
+      bench_fixed_latency = lat;
+      fault_run($sformatf("stop_err_at_%0s", tag), patterns, beats, 1'b0, mask, 1'b1, 16'h0,
+                NO_ABORT, 1'b0, 1'b0);
+    end
+  endtask
+
+  // Pin reset in a stopped run's drain: the failing compare at slot
+  // fail_slot stops the run at S (no stall within the latency bound); the
+  // reset is asserted in the clock ending at S + reset_at (1 to TL + 2, so
+  // before the end edge S + TL + 2). Up to the reset the strobes are those of
+  // the slots issued before S and CYC is low from the clock ending at S + 2;
+  // then every register reads its reset value and the engine stays idle.
+  task automatic stop_pin_reset_run(input string name, input int patterns, input int beats,
+                                    input int fail_slot, input int reset_at);
+    logic [31:0] base;
+    longint i0, stop_edge;
+    int slots, k, stalls, kind_beats;
+    logic [63:0] every_tile;
+    rec_t rec;
+    base = 32'h0000_D000;
+    kind_beats = beats + 1;
+    every_tile = (N_TILES >= 64) ? {64{1'b1}} : ((64'd1 << N_TILES) - 64'd1);
+    add_fault(fail_slot % N_TILES, record_of_slot(fail_slot, beats, kind_beats), TAM_W'(LANES));
+    // A second failing tile in the drain, so that the maps are not empty.
+    add_fault((fail_slot + 1) % N_TILES, record_of_slot(fail_slot + 1, beats, kind_beats),
+              TAM_W'(1));
+    bench_stop_on_fail = 1'b1;
+    bench_fail_skip = 16'h0;
+    program_run(base, patterns, beats, 1'b0, every_tile, 1'b1);
+    for (int i = 0; i < fault_count; i++) begin
+      rec = rec_t'(u_mem.read_word(base + 32'(4 * fault_record[i])));
+      rec.mask = 8'hFF;
+      u_mem.write_word(base + 32'(4 * fault_record[i]), rec);
+    end
+    wr(REG_IRQ_EN, 32'h3);
+    wr(REG_DIAG_INDEX, 32'(fail_slot % N_TILES));
+    u_mem.latency_min = 1;
+    u_mem.latency_max = N_TILES - 2;
+    u_mem.stall_pct   = 0;
+    start_run(base, patterns, beats, 1'b0, every_tile);
+    slots = N_TILES * patterns * kind_beats;
+    k = first_fail_slot(slots);
+    i0 = start_edge + N_TILES + 1;
+    stop_edge = i0 + k + 2 + TAM_LATENCY;
+    checks++;
+    if (k != fail_slot || stop_edge > i0 + slots - 1)
+      fail_now($sformatf(
+               "%s: bench, first failing slot %0d, wanted %0d before the last", name, k, fail_slot
+               ));
+    while (now_edge() < stop_edge + reset_at - 1) @(posedge clk);
+    @(negedge clk);
+    // In the clock ending at S + reset_at, just before the reset.
+    checks++;
+    for (int t = 0; t < N_TILES; t++)
+      if (wpc[t] !== 3'b000)
+        fail_now($sformatf(
+                 "%s: strobe to tile %0d in the clock ending at S + %0d", name, t, reset_at));
+    if (reset_at >= 2 && pat_cyc !== 1'b0)
+      fail_now($sformatf("%s: pattern CYC high in the clock ending at S + %0d", name, reset_at));
+    if (irq_rise_edge >= 0) fail_now($sformatf("%s: the run ended before the reset", name));
+    check_strobes(name, slots, 1'b1, stalls);
+    if (log_count != count_active(int'(stop_edge - i0)) || stalls != 0)
+      fail_now($sformatf(
+               "%s: %0d strobes and %0d lost slots before the reset, expected %0d and 0",
+               name,
+               log_count,
+               stalls,
+               count_active(
+                   int'(stop_edge - i0)
+               )
+               ));
+    pin_reset_now(name, 2);
+    check_reset_values(name);
+    fault_count = 0;
+    bench_stop_on_fail = 1'b0;
+    $display("NOTE: %s: stop edge %0d, pin reset in the clock ending at S + %0d", name, stop_edge,
+             reset_at);
   endtask
 
   initial begin : watchdog
@@ -1786,41 +2069,7 @@ module tb_engine_seq #(
       // the first failing slot is then placed so that a record needed only
       // after S has its ERR sampled at S - 1 (the abort is taken at S and
       // wins: cause 1) or at S (the stop stands, FETCH_ERR is still set).
-      for (int shift = 0; shift < 2; shift++) begin
-        int lat, found, k_err;
-        found = -1;
-        k_err = -1;
-        lat   = 1;
-        for (int attempt = 0; attempt < 3 && found < 0; attempt++) begin
-          lat = (attempt == 0) ? N_TILES / 2 : (attempt == 1) ? 1 : N_TILES - 2;
-          bench_fixed_latency = lat;
-          fault_run($sformatf("stop_err_probe_%0d_lat%0d", shift, lat), PC, SB, 1'b0, all_tiles,
-                    1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
-          for (int r = 4; r < PC * SB && found < 0; r++) begin
-            int k_try;
-            if (rec_resp_edge[r] < 0) continue;
-            k_try = int'(rec_resp_edge[r] - last_i0) + shift - 2 - TAM_LATENCY;
-            if (k_try < 0 || (k_try / N_TILES) % KB >= SB) continue;
-            if (first_slot_of_record(r, SB, KB) < k_try + 2 + TAM_LATENCY) continue;
-            found = r;
-            k_err = k_try;
-          end
-        end
-        checks++;
-        if (found < 0) begin
-          fail_now($sformatf("stop with ERR at S - %0d: bench found no record to place", shift));
-        end else begin
-          add_fault(k_err % N_TILES, record_of_slot(k_err, SB, KB), all_lanes);
-          u_mem.err_en = 1'b1;
-          u_mem.err_addr = 32'h0000_D000 + 32'(4 * found);
-          bench_fetch_at = -shift;
-          bench_fetch_is_timeout = 1'b0;
-          bench_fetch_addr = 32'h0000_D000 + 32'(4 * found);
-          bench_fixed_latency = lat;
-          fault_run(shift ? "stop_err_at_sm1" : "stop_err_at_s", PC, SB, 1'b0, all_tiles, 1'b1,
-                    16'h0, NO_ABORT, 1'b0, 1'b0);
-        end
-      end
+      for (int shift = 0; shift < 2; shift++) stop_err_run(shift, PC, SB, KB, all_tiles);
       // Timeout: the newest record requested at least three clocks before S
       // (first failing slot mid_slot) and needed only after it never answers.
       // A run with the timeout off stops as usual and gives the pattern bus's
@@ -1941,6 +2190,82 @@ module tb_engine_seq #(
       fault_run($sformatf("random_faults_%0d", run), patterns, beats, outward,
                 run[1] ? some_tiles | (64'h1 << tile0) : all_tiles, run >= 3, 16'($urandom_range(2
                 )), NO_ABORT, 1'b0, 1'b0);
+    end
+
+    // 12. Stop on fail around a stall of the issue stage (a record the
+    //     pattern memory holds back): the stop edge S at the stall's first
+    //     clock, inside it and at its last clock; one lost slot at each edge
+    //     between If and S; a stall before If. Then a soft reset taken at S
+    //     and in every clock of the drain, a pin reset in every clock of the
+    //     drain (each followed by a stopped run), and, on request, a fetch
+    //     ERR sampled at S + 1.
+    begin
+      localparam int SB = 5;  // shift beats
+      localparam int KB = SB + 1;  // beats of an inward pattern
+      localparam int PC = (N_TILES > 16) ? 2 : 3;
+      localparam int HOLD_REC = SB + 2;  // pattern 1, shift beat 2
+      logic [TAM_W-1:0] all_lanes;
+      int hold_slot, mid_slot;
+      string name;
+      all_lanes = TAM_W'(LANES);
+      hold_slot = first_slot_of_record(HOLD_REC, SB, KB);
+      mid_slot  = N_TILES * (KB + 1) + 1;
+      // S at the first clock of the stall, held for good or for that clock.
+      for (int i = 0; i < 2; i++) begin
+        name = i ? "stop_at_stall_start_1clk" : "stop_at_stall_start";
+        add_fault_at_slot(name, hold_slot - TAM_LATENCY - 2, SB, KB, all_lanes);
+        bench_hold_record = HOLD_REC;
+        bench_hold_clocks = i ? 1 : HOLD_FOREVER;
+        fault_run(name, PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      end
+      // A stall from If + 1 through S (held for good), and one whose last
+      // clock is S (the held slot would issue at S + 1).
+      for (int i = 0; i < 2; i++) begin
+        name = i ? "stop_at_stall_end" : "stop_in_stall";
+        add_fault_at_slot(name, hold_slot - 1, SB, KB, all_lanes);
+        bench_hold_record = HOLD_REC;
+        bench_hold_clocks = i ? TAM_LATENCY + 2 : HOLD_FOREVER;
+        fault_run(name, PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      end
+      // One lost slot at If + 1 + m: STALL_CYCLES 1, S unchanged; at m = TL
+      // the held slot's record comes just in time for S, where the stop wins.
+      for (int m = 0; m <= TAM_LATENCY; m++) begin
+        // At 64 tiles the first and the last edge only, to keep the run short.
+        if (N_TILES > 16 && m != 0 && m != TAM_LATENCY) continue;
+        name = $sformatf("stop_stall_after_if_m%0d", m);
+        add_fault_at_slot(name, hold_slot - 1 - m, SB, KB, all_lanes);
+        add_fault_at_slot(name, hold_slot + 1, SB, KB, TAM_W'(1));
+        bench_hold_record = HOLD_REC;
+        bench_hold_clocks = 1;
+        fault_run(name, PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      end
+      // Three lost slots before If: they add to the stop's run time.
+      add_fault_at_slot("stop_after_stall", hold_slot, SB, KB, all_lanes);
+      bench_hold_record = HOLD_REC;
+      bench_hold_clocks = 3;
+      fault_run("stop_after_stall", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      // SOFT_RESET taken at S wins (aborted, cause 3); taken in any clock of
+      // the drain it leaves the run stopped; WRSTN falls only after the end.
+      for (int delta = 0; delta <= TAM_LATENCY + 2; delta++) begin
+        // At 64 tiles S, S + 1 and the end edge only.
+        if (N_TILES > 16 && delta > 1 && delta != TAM_LATENCY + 2) continue;
+        name = $sformatf("stop_soft_reset_at_sp%0d", delta);
+        add_fault_at_slot(name, mid_slot, SB, KB, all_lanes);
+        add_fault_at_slot(name, mid_slot + TAM_LATENCY + 1, SB, KB, TAM_W'(1));
+        bench_cmd_soft_reset = 1'b1;
+        fault_run(name, PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, delta, 1'b0, 1'b0);
+      end
+      // Pin reset in each clock of the drain, then a correct stopped run.
+      for (int reset_at = 1; reset_at <= TAM_LATENCY + 2; reset_at++) begin
+        // At 64 tiles the drain's first and last clocks only.
+        if (N_TILES > 16 && reset_at != 1 && reset_at != TAM_LATENCY + 2) continue;
+        stop_pin_reset_run($sformatf("stop_pin_reset_sp%0d", reset_at), PC, SB, mid_slot, reset_at);
+        name = $sformatf("stop_after_pin_reset_sp%0d", reset_at);
+        add_fault_at_slot(name, mid_slot, SB, KB, all_lanes);
+        fault_run(name, PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+      end
+      // A fetch ERR sampled at S + 1 comes after the stop and is ignored.
+      stop_err_run(-1, PC, SB, KB, all_tiles);
     end
 
     // 8. A clean run after everything above.

@@ -150,16 +150,23 @@ make target that measured it (both simulators agree; each test prints its
 | mutants | 30 one-line faults, each caught or proved equivalent, at most two waived | `make mutants`: 30 of 30 killed (15 in control logic, 15 in datapath), no survivor, none waived, none replaced for a build error; 25 were killed by the suite before, the other 5 by the two tests written for them (`tests/unit_mut.tests`) |
 
 Layout (`make pnr`, sky130hd, 50 MHz, slow corner ss 100 C 1.60 V, fast
-corner ff -40 C 1.95 V; every net routed, 0 router DRC violations in each):
+corner ff -40 C 1.95 V; every net routed, 0 router DRC violations in each;
+each layout is of the RTL on main). `make pnr` checks the worst setup and
+hold slack over both corners from the flow's metrics; the per-corner figures
+of the engine at N_TILES = 64, the TAP, the PRPG and the MISR were read with
+OpenSTA from each final database, by hand (not a make target); those of the
+wrapper and the default engine come from the flow's reports. Cells after
+layout: engine at 64 tiles 23,958 (5,590 flops), TAP 1,143, PRPG 2,249,
+MISR 5,946.
 
 | top | parameters | worst setup slack (slow / fast) | worst hold slack (slow / fast) |
 |---|---|---|---|
 | `herd_tam_wrapper` | defaults | +9.80 / +11.27 ns | +0.24 / +0.11 ns |
 | `herd_tam_engine` | defaults (N_TILES = 16) | +9.16 / +11.42 ns | +0.51 / +0.14 ns |
-| `herd_tam_engine` | N_TILES = 64 (`flow/engine64`) | +8.42 ns, worst of both corners (slow) | +0.15 ns, worst of both corners (fast) |
+| `herd_tam_engine` | N_TILES = 64 (`flow/engine64`) | +8.42 / +11.43 ns | +0.38 / +0.15 ns |
 | `herd_tam_tap` | defaults (IR_W = 4) | +12.49 / +14.90 ns | +0.52 / +0.15 ns |
-| `herd_tam_prpg` | defaults | +9.56 ns, worst of both corners | +0.15 ns, worst of both corners |
-| `herd_tam_misr` | defaults | +7.38 ns, worst of both corners | +0.12 ns, worst of both corners |
+| `herd_tam_prpg` | defaults | +9.56 / +14.19 ns | +0.46 / +0.15 ns |
+| `herd_tam_misr` | defaults | +7.59 / +13.49 ns | +0.41 / +0.15 ns |
 
 Netlist checks (`make netlist`, run once on the release RTL): the flow's
 synthesis of the engine (6,360 cells) and of the wrapper at the top-level
@@ -274,11 +281,9 @@ Release 1.0 (engine and wrapper):
 - The proofs, coverage figures and mutants cover the engine and the wrapper
   only; the companion blocks are not in `make formal`, `make coverage` or
   `make mutants` yet (their tests and bound checkers run in `make test`).
-- `make pnr` for the engine at N_TILES = 64 was run once, on the RTL of the
-  release (unchanged since), and the flow's metrics give the worst slack over
-  both corners only: setup at the slow corner, hold at the fast corner; the
-  other two per-corner figures were not extracted. The same holds for the
-  PRPG and the MISR rows of the layout table.
+- `make pnr` for the engine at N_TILES = 64 was run once. Hold slack at the
+  fast corner is 0.15 ns on every companion and on the 64-tile engine, just
+  above the flow's 0.1 ns repair margin.
 - No DRC or LVS beyond the router's own check, no gate-level timing
   simulation; `make netlist` runs one top-level test (`top_inward`) and an X
   check of one wrapper and the engine on the synthesized (not the routed)
@@ -291,13 +296,15 @@ Release 1.0 (engine and wrapper):
   runs with STALL bursts after record 0 (`top_corner_n4`, `top_n64`) expect
   0 lost slots on the assumption that the master requests as soon as the
   prefetch FIFO has room.
-- Not covered by a test: FAIL_ADDR after a stop whose fetch ERR or timeout
-  came at the stop edge (not specified); an ERR at the stop edge + 1; a soft
-  or pin reset during a stopped run's drain; a stop exactly at a stalled
-  issue edge; stop on fail with a stall between the failing slot and the
-  stop edge at the top level.
-- The top-level mode watch (`top_modes`) drives one opcode to every tile at
-  once and does not check WPO in BYPASS (the wrapper unit test does).
+- Not covered by a test: a fetch timeout expiring in the clock ending at
+  S + 1 of a stopped run (S the stop edge). A stop at a stalled issue edge, a
+  stall between the failing slot and S, resets in a stopped run's drain and
+  fetch ERRs at S and S + 1 are checked in the engine's unit test
+  (`engine_seq*`) only, not at the top level.
+- WPO in BYPASS is checked at the top level at the default parameters only
+  (TAM_W = 8, TAM_LATENCY = 0; the wrapper unit test covers the other
+  widths); the specification does not say whether WRSTN clears the parallel
+  bypass register, and no test checks it.
 - `top_saturation` now checks FAIL_SKIP = 0xFFFF on the saturated tile; the
   first-fail fields of a saturated tile with FAIL_SKIP = 0 are checked in
   the checker's unit test only (`engine_checker_n4_sat`).
@@ -350,10 +357,6 @@ herd_tam_prpg:
 
 herd_tam_misr:
 
-- The layout ran on the RTL just before two syntax rewrites in
-  `herd_tam_misr_obs` and `herd_tam_misr_seq` made for Icarus; a Yosys
-  equivalence check at the default parameters proved both units equal to the
-  laid-out versions, but the flow was not rerun.
 - The first pattern's unload of unknown chain contents is handled by a usage
   rule of the chapter (one pattern before ARM, or masked lanes); SHIFT_COUNT
   is 32 bits, so a longer run ends by STOP; no 64-bit signature width.
