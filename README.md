@@ -85,7 +85,10 @@ make ci
 
 runs lint, elab, formal, coverage and mutants, then every test, and closes
 with one line `N passed, N failed` (each of the five steps counts as one
-check). Continuous integration runs `bash .ci/run`, which installs docutils if
+check). On a clean clone with an empty HOME, `bash .ci/run` printed
+`217 passed, 0 failed` after 17 minutes on 8 cores (with a layout running
+beside it; 14 minutes without); on 2 cores it is estimated, not measured, at
+about 50 minutes. Continuous integration runs `bash .ci/run`, which installs docutils if
 it is missing, checks that every tool above is on PATH and then runs
 `make ci`.
 
@@ -153,16 +156,14 @@ Layout (`make pnr`, sky130hd, 50 MHz, slow corner ss 100 C 1.60 V, fast
 corner ff -40 C 1.95 V; every net routed, 0 router DRC violations in each;
 each layout is of the RTL on main). `make pnr` checks the worst setup and
 hold slack over both corners from the flow's metrics; the per-corner figures
-of the engine at N_TILES = 64, the TAP, the PRPG and the MISR were read with
-OpenSTA from each final database, by hand (not a make target); those of the
-wrapper and the default engine come from the flow's reports. Cells after
-layout: engine at 64 tiles 23,958 (5,590 flops), TAP 1,143, PRPG 2,249,
-MISR 5,946.
+were read with OpenSTA from each final database, by hand (not a make
+target). Cells after layout: wrapper 492, engine 9,769, engine at 64 tiles
+23,958 (5,590 flops), TAP 1,143, PRPG 2,249, MISR 5,946.
 
 | top | parameters | worst setup slack (slow / fast) | worst hold slack (slow / fast) |
 |---|---|---|---|
-| `herd_tam_wrapper` | defaults | +9.80 / +11.27 ns | +0.24 / +0.11 ns |
-| `herd_tam_engine` | defaults (N_TILES = 16) | +9.16 / +11.42 ns | +0.51 / +0.14 ns |
+| `herd_tam_wrapper` | defaults | +9.77 / +11.26 ns | +0.25 / +0.10 ns |
+| `herd_tam_engine` | defaults (N_TILES = 16) | +8.52 / +11.43 ns | +0.48 / +0.13 ns |
 | `herd_tam_engine` | N_TILES = 64 (`flow/engine64`) | +8.42 / +11.43 ns | +0.38 / +0.15 ns |
 | `herd_tam_tap` | defaults (IR_W = 4) | +12.49 / +14.90 ns | +0.52 / +0.15 ns |
 | `herd_tam_prpg` | defaults | +9.56 / +14.19 ns | +0.46 / +0.15 ns |
@@ -281,9 +282,9 @@ Release 1.0 (engine and wrapper):
 - The proofs, coverage figures and mutants cover the engine and the wrapper
   only; the companion blocks are not in `make formal`, `make coverage` or
   `make mutants` yet (their tests and bound checkers run in `make test`).
-- `make pnr` for the engine at N_TILES = 64 was run once. Hold slack at the
-  fast corner is 0.15 ns on every companion and on the 64-tile engine, just
-  above the flow's 0.1 ns repair margin.
+- `make pnr` was run once for each top on the RTL on main. Hold slack at
+  the fast corner is 0.10 to 0.15 ns on every top, at or just above the
+  flow's 0.1 ns repair margin.
 - No DRC or LVS beyond the router's own check, no gate-level timing
   simulation; `make netlist` runs one top-level test (`top_inward`) and an X
   check of one wrapper and the engine on the synthesized (not the routed)
