@@ -69,6 +69,7 @@ module herd_tam_misr_regs
   logic                  ctl_wr;
   logic                  ctl_rd;
   logic [          31:0] ctl_rd_data;
+  logic [          31:0] ctl_wr_bits;
 
   logic                  wr_ctrl;
   logic                  wr_error;
@@ -130,6 +131,11 @@ module herd_tam_misr_regs
   logic                  irq_analysed_en;
   logic                  no_majority;
 
+  function automatic logic [31:0] sel_merge(
+      input logic [31:0] old_word, input logic [31:0] new_word, input logic [31:0] lane_bits);
+    return (old_word & ~lane_bits) | (new_word & lane_bits);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Request decode
   // ---------------------------------------------------------------------------
@@ -167,23 +173,24 @@ module herd_tam_misr_regs
   // ---------------------------------------------------------------------------
   // Merged write data
   // ---------------------------------------------------------------------------
+  assign ctl_wr_bits = {{8{ctl_sel_i[3]}}, {8{ctl_sel_i[2]}}, {8{ctl_sel_i[1]}}, {8{ctl_sel_i[0]}}};
   assign tile_mask_wide = MAX_TILES'(tile_mask_q);
   assign active_wide = MAX_TILES'(seq_active_map_i);
   assign fail_wide = MAX_TILES'(vote_fail_map_i);
   assign outlier_wide = MAX_TILES'(vote_outlier_map_i);
 
-  assign wr_irq_en_value = MISR_IRQ_W'(wb_sel_merge(32'(irq_en_q), ctl_dat_i, ctl_sel_i));
-  assign wr_seed_value = SIG_W'(wb_sel_merge(32'(seed_q), ctl_dat_i, ctl_sel_i));
-  assign wr_golden_value = SIG_W'(wb_sel_merge(32'(golden_q), ctl_dat_i, ctl_sel_i));
-  assign wr_shift_count_value = wb_sel_merge(shift_count_q, ctl_dat_i, ctl_sel_i);
-  assign wr_lane_mask_value = TAM_W'(wb_sel_merge(32'(lane_mask_q), ctl_dat_i, ctl_sel_i));
-  assign wr_sig_index_value = TILE_IDX_W'(wb_sel_merge(32'(sig_index_q), ctl_dat_i, ctl_sel_i));
+  assign wr_irq_en_value = MISR_IRQ_W'(sel_merge(32'(irq_en_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_seed_value = SIG_W'(sel_merge(32'(seed_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_golden_value = SIG_W'(sel_merge(32'(golden_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_shift_count_value = sel_merge(shift_count_q, ctl_dat_i, ctl_wr_bits);
+  assign wr_lane_mask_value = TAM_W'(sel_merge(32'(lane_mask_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_sig_index_value = TILE_IDX_W'(sel_merge(32'(sig_index_q), ctl_dat_i, ctl_wr_bits));
 
   // TILE_MASK0 and TILE_MASK1 are the two halves of one mask; only its low
   // N_TILES bits are stored.
   assign wr_tile_mask_value = N_TILES'({
-    wb_sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_sel_i : 4'h0),
-    wb_sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_sel_i : 4'h0)
+    sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_wr_bits : 32'h0),
+    sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_wr_bits : 32'h0)
   });
 
   // ---------------------------------------------------------------------------

@@ -239,13 +239,4 @@ package herd_tam_pkg;
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_ERROR = 1;
 
-  // Wishbone byte-lane write, shared by the control slaves: the bytes whose
-  // SEL bit is set take the write data, the others keep their value.
-  function automatic logic [31:0] wb_sel_merge(
-      input logic [31:0] old_word, input logic [31:0] new_word, input logic [3:0] byte_sel);
-    logic [31:0] lane_bits;
-    lane_bits = {{8{byte_sel[3]}}, {8{byte_sel[2]}}, {8{byte_sel[1]}}, {8{byte_sel[0]}}};
-    return (old_word & ~lane_bits) | (new_word & lane_bits);
-  endfunction
-
 endpackage

@@ -59,6 +59,7 @@ module herd_tam_prpg_regs
   logic                  ctl_wr;
   logic                  ctl_rd;
   logic [          31:0] ctl_rd_data;
+  logic [          31:0] ctl_wr_bits;
 
   logic                  wr_ctrl;
   logic                  wr_error;
@@ -116,6 +117,11 @@ module herd_tam_prpg_regs
   logic                  run_cycles_en;
   logic [          31:0] run_cycles_d;
 
+  function automatic logic [31:0] sel_merge(
+      input logic [31:0] old_word, input logic [31:0] new_word, input logic [31:0] lane_bits);
+    return (old_word & ~lane_bits) | (new_word & lane_bits);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Request decode
   // ---------------------------------------------------------------------------
@@ -149,18 +155,19 @@ module herd_tam_prpg_regs
   // ---------------------------------------------------------------------------
   // Merged write data
   // ---------------------------------------------------------------------------
+  assign ctl_wr_bits = {{8{ctl_sel_i[3]}}, {8{ctl_sel_i[2]}}, {8{ctl_sel_i[1]}}, {8{ctl_sel_i[0]}}};
   assign tile_mask_wide = MAX_TILES'(tile_mask_q);
 
-  assign wr_irq_en_value = 2'(wb_sel_merge(32'(irq_en_q), ctl_dat_i, ctl_sel_i));
-  assign wr_seed_value = PRPG_W'(wb_sel_merge(32'(seed_q), ctl_dat_i, ctl_sel_i));
-  assign wr_pat_count_value = PAT_W'(wb_sel_merge(32'(pat_count_q), ctl_dat_i, ctl_sel_i));
-  assign wr_shift_beats_value = BEAT_W'(wb_sel_merge(32'(shift_beats_q), ctl_dat_i, ctl_sel_i));
+  assign wr_irq_en_value = 2'(sel_merge(32'(irq_en_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_seed_value = PRPG_W'(sel_merge(32'(seed_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_pat_count_value = PAT_W'(sel_merge(32'(pat_count_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_shift_beats_value = BEAT_W'(sel_merge(32'(shift_beats_q), ctl_dat_i, ctl_wr_bits));
 
   // TILE_MASK0 and TILE_MASK1 are the two halves of one mask; only its low
   // N_TILES bits are stored.
   assign wr_tile_mask_value = N_TILES'({
-    wb_sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_sel_i : 4'h0),
-    wb_sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_sel_i : 4'h0)
+    sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_wr_bits : 32'h0),
+    sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_wr_bits : 32'h0)
   });
 
   // A zero seed would lock the LFSR: the write is refused and SEED keeps its

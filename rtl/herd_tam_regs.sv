@@ -145,6 +145,7 @@ module herd_tam_regs
   logic         [WRST_CNT_W-1:0] wrst_hold_q;
 
   // Write data merged under the byte enables
+  logic         [          31:0] ctl_wr_bits;
   logic         [           1:0] wr_irq_en_value;
   logic         [          31:2] wr_pat_base_value;
   logic         [     PAT_W-1:0] wr_pat_count_value;
@@ -191,6 +192,13 @@ module herd_tam_regs
   logic                          error_en;
   logic                          irq_done_clr;
   logic                          irq_done_en;
+
+  // Byte-lane write: the bits of lanes whose ctl_sel_i bit is set take the
+  // write data, the others keep their value.
+  function automatic logic [31:0] sel_merge(
+      input logic [31:0] old_word, input logic [31:0] new_word, input logic [31:0] lane_bits);
+    return (old_word & ~lane_bits) | (new_word & lane_bits);
+  endfunction
 
   // SER_CMD register image of the command struct.
   function automatic logic [31:0] ser_cmd_word(input ser_cmd_t cmd);
@@ -253,18 +261,20 @@ module herd_tam_regs
   assign done_map_wide = MAX_TILES'(chk_done_map_i);
   assign stop_map_wide = MAX_TILES'(chk_stop_map_i);
 
+  assign ctl_wr_bits = {{8{ctl_sel_i[3]}}, {8{ctl_sel_i[2]}}, {8{ctl_sel_i[1]}}, {8{ctl_sel_i[0]}}};
+
   // Each register's new value is its register image merged with the write
   // data, then cut to the stored field.
-  assign wr_irq_en_value = 2'(wb_sel_merge(32'(irq_en_q), ctl_dat_i, ctl_sel_i));
-  assign wr_pat_base_value = 30'(wb_sel_merge({pat_base_q, 2'b00}, ctl_dat_i, ctl_sel_i) >> 2);
-  assign wr_pat_count_value = PAT_W'(wb_sel_merge(32'(pat_count_q), ctl_dat_i, ctl_sel_i));
-  assign wr_shift_beats_value = BEAT_W'(wb_sel_merge(32'(shift_beats_q), ctl_dat_i, ctl_sel_i));
-  assign wr_run_mode_value = 2'(wb_sel_merge(32'(run_mode_q), ctl_dat_i, ctl_sel_i));
-  assign wr_fetch_timeout_value = 16'(wb_sel_merge(32'(fetch_timeout_q), ctl_dat_i, ctl_sel_i));
-  assign wr_fail_skip_value = 16'(wb_sel_merge(32'(fail_skip_q), ctl_dat_i, ctl_sel_i));
-  assign wr_diag_index_value = TILE_IDX_W'(wb_sel_merge(32'(diag_index_q), ctl_dat_i, ctl_sel_i));
-  assign wr_ser_din_word = wb_sel_merge(ser_din_q, ctl_dat_i, ctl_sel_i);
-  assign wr_wsc_sel_value = 1'(wb_sel_merge(32'(wsc_ext_q), ctl_dat_i, ctl_sel_i));
+  assign wr_irq_en_value = 2'(sel_merge(32'(irq_en_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_pat_base_value = 30'(sel_merge({pat_base_q, 2'b00}, ctl_dat_i, ctl_wr_bits) >> 2);
+  assign wr_pat_count_value = PAT_W'(sel_merge(32'(pat_count_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_shift_beats_value = BEAT_W'(sel_merge(32'(shift_beats_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_run_mode_value = 2'(sel_merge(32'(run_mode_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_fetch_timeout_value = 16'(sel_merge(32'(fetch_timeout_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_fail_skip_value = 16'(sel_merge(32'(fail_skip_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_diag_index_value = TILE_IDX_W'(sel_merge(32'(diag_index_q), ctl_dat_i, ctl_wr_bits));
+  assign wr_ser_din_word = sel_merge(ser_din_q, ctl_dat_i, ctl_wr_bits);
+  assign wr_wsc_sel_value = 1'(sel_merge(32'(wsc_ext_q), ctl_dat_i, ctl_wr_bits));
 
   // Every SER_CMD field lies within one byte lane.
   always_comb begin
@@ -286,8 +296,8 @@ module herd_tam_regs
   // TILE_MASK0 and TILE_MASK1 are the two halves of one mask; only its low
   // N_TILES bits are stored.
   assign wr_tile_mask_value = N_TILES'({
-    wb_sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_sel_i : 4'h0),
-    wb_sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_sel_i : 4'h0)
+    sel_merge(tile_mask_wide[63:32], ctl_dat_i, wr_tile_mask1 ? ctl_wr_bits : 32'h0),
+    sel_merge(tile_mask_wide[31:0], ctl_dat_i, wr_tile_mask0 ? ctl_wr_bits : 32'h0)
   });
 
   // ---------------------------------------------------------------------------
