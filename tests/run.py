@@ -56,6 +56,8 @@ FAIL_MARKERS = ("TEST FAILED", "%Error", "%Fatal", "Assertion failed",
                 "ERROR:", "FATAL:")
 BUILD_TIMEOUT = 1200
 SIM_MARK = "----- simulation -----\n"
+# What a Verilator build folder keeps once the executable is linked.
+BUILD_KEEP = ("sim", "build.log", "sources.f", "coverage.vlt")
 VERILATOR_FLAGS = ["--binary", "--timing", "--assert", "-Wno-fatal",
                    "-Wno-lint", "-Wno-style", "--x-initial", "unique",
                    "--x-assign", "unique", "-DSIM", "-Irtl", "-Itb",
@@ -252,9 +254,23 @@ class Build:
                         str(self.dir / "sim.vvp")])
             code = run_cmd(cmd, log, BUILD_TIMEOUT)
         self.ok = code == 0
+        if self.ok and self.sim == "verilator":
+            self.prune()
         self.error = "" if self.ok else f"build failed (exit {code})"
         self.seconds = time.monotonic() - start
         return self
+
+    def prune(self):
+        """Keep only the executable and the build's own records: Verilator's
+        C++ sources, objects and precompiled headers take some 150 MB a build,
+        over 10 GB for one CI run."""
+        for path in self.dir.iterdir():
+            if path.name in BUILD_KEEP:
+                continue
+            if path.is_dir():
+                shutil.rmtree(path, ignore_errors=True)
+            else:
+                path.unlink()
 
     def log_text(self):
         path = self.dir / "build.log"
