@@ -291,7 +291,10 @@ Tests
        FETCH_TIMEOUT at the pattern bus's count of clocks without a
        response in the clock ending at S - 1 it aborts at S (cause 2,
        FETCH_TIMEOUT, FAIL_ADDR the hung record), at the count in the clock
-       ending at S the run stops with FETCH_TIMEOUT set; runs with no
+       ending at S the run stops with FETCH_TIMEOUT set, at one more (the
+       count reaches it in the clock ending at S + 1, CYC still high, no
+       response) or two more (it would in the clock ending at S + 2, CYC
+       low) the run stops with no error bit and FAIL_ADDR 0; runs with no
        failing compare and the bit set take exactly the normal time
        (inward, outward with a partial mask, and inward with a slow fetch:
        plus STALL_CYCLES). Stop around a stall of the issue stage, with a
@@ -378,6 +381,13 @@ Decisions where the specification is silent
   no error bit, FAIL_ADDR 0, the run ends stopped. Where CYC is already low
   in that clock the ERR cannot be sampled; the bench prints a note and
   expects the same outcome.
+- A timeout whose count reaches FETCH_TIMEOUT in the clock ending at S + 1
+  is taken as the ERR sampled at S + 1: after the stop, ignored, no error
+  bit, FAIL_ADDR 0 (the specification names the timeout only in the clock
+  ending at S and the ERR at S + 1). One set to expire later cannot, as
+  CYC is low from the clock ending at S + 2 and the count needs CYC high;
+  where CYC is already low at S + 1 the bench prints a note as for the
+  ERR.
 - A SOFT_RESET whose abort is taken after S is ignored like an ABORT there:
   the run ends stopped and keeps a stopped run's registers (a soft reset
   keeps register values). Its WRSTN follows the end edge: the pulse to the
@@ -416,6 +426,5 @@ Decisions where the specification is silent
 Not covered by the engine unit tests
 ------------------------------------
 
-- A fetch timeout expiring in the clock ending at S + 1.
 - Fail-count saturation through the whole engine (checker unit only, at
   N_TILES = 4).

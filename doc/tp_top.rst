@@ -57,7 +57,13 @@ Harness
   strobe counts of a stopped run; DIAG_CTX2; the fail walk's count of
   recorded fails; STALL bursts of the pattern slave at edges counted from
   E0; a write accepted at an exact edge from E0 (the testbench checks the
-  accept edge); STALL_CYCLES against an exact count. The expected values
+  accept edge); STALL_CYCLES against an exact count; a record the pattern
+  slave holds back in the next run and releases as ACK or ERR at an exact
+  edge from E0 (the testbench checks that the request was accepted by
+  then and the response sampled one edge later); a pin reset asserted in
+  the clock ending at an exact edge from E0 (the run still busy then). The
+  run-time check takes the exact run time with STALL_CYCLES checked on its
+  own, for a stop whose lost slots after If do not add. The expected values
   and the fault list are in it;
   ``script.txt``, ``faults.txt`` and ``expected.txt`` are the readable
   copies.
@@ -469,6 +475,54 @@ Tests
        completes normally with tile 3 failed; the stalled stop at latency 6
        (4 stall clocks); with the abort one edge before S three slots drain
        instead of four
+   * - ``top_stop_drain``
+     - defaults, 64 exposed cells (L = 8), 4 patterns
+     - stop on fail around a stall of the issue stage, resets in the drain
+       and fetch ERRs at the stop edge. Each run's patterns compare only in
+       the beats of its chosen slots, and each chosen slot's tile gets a
+       single fault whose first failing compare is there: the first
+       failing slot k and, where the tiles differ, the next slot, the last
+       drained one, the first one not issued or the held one. The stall: the
+       pattern slave holds back record L + 2 (pattern 1, shift beat 2) and
+       releases it at an exact edge from E0, so that its beat's first slot,
+       due at edge T, issues a chosen number of clocks late (the testbench
+       fails the run as bench timing unless the record was requested by the
+       release and its ACK sampled at the release edge + 1); the model
+       gives every slot's issue edge from the specification's Stall rule, S
+       = If + 2 + ``TAM_LATENCY``, the slots issued before S, the lost slots
+       at issue edges before S (the clock ending at S is not one) and the
+       end edge S + ``TAM_LATENCY`` + 2: S = T (the stall's first clock),
+       the record held for good and for that clock only; a stall from If +
+       1 through S, held for good and ending at S; one lost slot at each
+       edge If + 1 to If + 1 + ``TAM_LATENCY`` (STALL_CYCLES 1, S
+       unchanged); three lost slots before If (run time and STALL_CYCLES +
+       3). Each run: run time from START to ``irq_o`` and RUN_CYCLES exact,
+       STALL_CYCLES exact, STATUS, ERROR, FAIL_ADDR, IRQ_STATUS, the fail,
+       abort, done, active and stop maps, per-tile strobes up to the stop
+       and every context (DIAG_CTX0/1/2). Then, with the first fail at
+       pattern 1, beat L / 2, tile 1: a SOFT_RESET written at an exact edge
+       so that its abort is taken at S (aborted, cause 3) and at each edge
+       S + 1 to S + ``TAM_LATENCY`` + 2 (ignored: stopped), WRSTN low for 2
+       clocks after the end edge, every wrapper NORMAL (WIR readback, port
+       check), STATUS and registers kept; a pin reset asserted in each
+       clock of the drain (ending at S + 1 to S + ``TAM_LATENCY`` + 2),
+       checked not to come after the end: strobes of the slots issued
+       before S only, every register at its reset value, every wrapper
+       NORMAL, then the same stopped run checked in full; a fetch ERR on
+       the first record needed after S + 1, released as ERR so that the
+       engine samples it at S - 1 (the abort at S wins: cause 1,
+       FETCH_ERR, FAIL_ADDR the record's address, ABORT_MAP), at S
+       (stopped, FETCH_ERR, FAIL_ADDR, IRQ_STATUS.ERROR) and at S + 1
+       (stopped, no error bit, FAIL_ADDR 0; where CYC were already low in
+       that clock the ERR could not be sampled and the testbench notes it)
+   * - ``top_stop_drain_n4``
+     - ``N_TILES`` 4, ``CHAIN_LEN`` 250, ``TAM_LATENCY`` 3 (two forward,
+       one return), L = 32, 4 patterns
+     - the ``top_stop_drain`` sequence with four slots in flight after the
+       failing one: four lost slots when the stall runs from If + 1
+       through S, one lost slot at each of the four edges If + 1 to
+       If + 4 (at the last the held slot would issue at S), SOFT_RESET at
+       S to S + 5 and pin resets in the five drain clocks
    * - ``top_modes``
      - defaults
      - glitch-free mode change: the WBR loaded by one serial EXTEST scan
@@ -632,10 +686,11 @@ soft reset, isolation under EXTEST capture; a second
 UpdateWR in the intermediate clock of a two-edge mode change, WPC strobes
 there (the engine cannot place one there), a data-register CaptureWR or
 UpdateWR there; WPO in BYPASS at ``TAM_W`` below 8 or with
-``TAM_LATENCY`` above 0 (``top_modes`` runs at the defaults); a stall
-between the failing slot's issue and the stop edge (counted in STALL_CYCLES, the stop does not move);
-a fetch ERR or timeout at the stop edge; a saturated tile's first-fail
-fields with FAIL_SKIP 0 (the saturation run uses 0xFFFF).
+``TAM_LATENCY`` above 0 (``top_modes`` runs at the defaults); a fetch
+timeout at or after the stop edge (the engine unit test has it: its count
+depends on the pattern bus's timing, which the model does not follow); a
+saturated tile's first-fail fields with FAIL_SKIP 0 (the saturation run
+uses 0xFFFF).
 
 What was run
 ------------
@@ -680,6 +735,27 @@ runs), 43 clocks with a tile intermediate and 198 tile intermediate clocks
 over 7,788 watched clocks, 252 BYPASS shifts followed; each bypass run
 259 clocks, as the formula; ``top_modes_ext``: 6 updates, 4 and 64
 intermediate clocks over 428.
+
+``top_stop_drain`` and ``top_stop_drain_n4`` were added later and run with
+the whole manifest (``python3 tests/run.py -k top_ -j 2``, which also runs
+``cov_top_w1`` of the coverage manifest on the same testbench): all 23
+tests and ``cov_top_w1`` pass on both simulators, 48 runs; the two new ones
+take 4 and 2 s on Verilator, 18 and 6 s on Icarus. Their stops: at the
+defaults k = 174 (S at the stall's first clock, run time 195, 0 lost
+slots), k = 175 (stall from If + 1, 196, 1 lost), k = 176 (three lost
+slots before If, 200), k = 209 for the resets and the ERRs (230); at
+``N_TILES`` 4, k = 135 (150, 0 lost), k = 139 (154, 4 lost, or 1 lost
+with the one-clock stall), k = 138, 137, 136 (153, 152, 151, 1 lost each),
+k = 140 (158, 3 lost), k = 197 for the resets and the ERRs (212). No run
+printed the note for an ERR at S + 1 that CYC could not carry.
+
+Negative controls for the drain tests (RTL copies in a build folder, one
+line changed, run on Icarus; ``top_stop`` and ``top_stop_n4`` pass against
+each): the clock ending at a stop counted as a lost slot when the issue
+stage is stalled there: both ``top_stop_drain*`` fail on STALL_CYCLES; no
+stop taken at a stalled issue edge: both fail on the run time and STOPPED;
+an ERR sampled in the clock of the fetch stop pulse (S + 1) not ignored:
+both fail on ERROR and FAIL_ADDR (``top_corner_n4`` passes against it).
 
 Negative controls for the per-tile loads and WPO in BYPASS (RTL copies in
 a build folder, one line changed, run on Verilator): each makes

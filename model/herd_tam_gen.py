@@ -33,13 +33,15 @@ C_EXTACT, C_EXTSCAN, C_EXTWSOCHK = range(40, 43)
  C_CASCLOCM, C_STROBETILE, C_WATCH, C_WATCHNEXT, C_WBRSET, C_EXTPUSH,
  C_EXTRUN) = range(43, 56)
 C_WALKFIG, C_STALLBURST, C_WRAT, C_STALLS, C_WATCHTILE, C_BYPASS = range(56, 62)
+C_HOLD, C_HOLDCHK, C_PINRESETAT = range(62, 65)
 # C_EXTSCAN flags: SelectWIR, CaptureWR before, UpdateWR after, check WSO.
 EXT_SELECT_WIR, EXT_CAPTURE, EXT_UPDATE, EXT_CHECK = 1, 2, 4, 8
 
 EV_PSHIFT, EV_SSHIFT = 0, 1
 # RT_BOUND: exact when record 0 came inside the bound, else counted;
 # RT_INSIDE: record 0 must come inside the bound, and the run is exact.
-RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND, RT_INSIDE = 0, 1, 2, 3, 4
+# RT_COUNTED: the run time is exact and STALL_CYCLES is checked on its own.
+RT_EXACT, RT_STALLED, RT_ANY, RT_BOUND, RT_INSIDE, RT_COUNTED = range(6)
 # C_RUNTIME tag bits above the mode (they name the FIGURE lines): bit 4 asks
 # for FIGURE lines, bit 5 stop on fail with no stop, bit 6 stopped, bit 7
 # STALL held off until record 0, bit 8 STALL bursts, bits 10:9 a software
@@ -694,6 +696,185 @@ class Bench:
         self.sc.rd("ERROR", 0)
         self.sc.rd("PAT_COUNT", 0)
         self.sc.rd("TILE_MASK0", 0)
+
+    def drain_run(self, pat_count, mask, faults, patterns, label, hold=None,
+                  ctrl_at=None, pin_reset_at=None, err_at=None):
+        """An inward run with RUN_MODE.STOP_ON_FAIL and FAIL_SKIP 0 that
+        must stop, checked against the model around its stop edge S, with
+        at most one of: hold = (record, clocks), the pattern slave holds
+        that record back so that the first slot of its beat issues `clocks`
+        late (None: not during the run); ctrl_at = (CTRL value, d), an
+        ABORT or SOFT_RESET write whose abort is taken at S + d; pin_reset_at
+        = d, rst_n asserted in the clock ending at S + d, in the drain
+        (1 <= d <= TAM_LATENCY + 2); err_at = (record, d), that record,
+        needed only after S, answers ERR and the engine samples it at S + d.
+        An abort taken at or before S wins over the stop; a later one and an
+        ERR sampled after S are ignored (spec: Timing, Stop on fail).
+        Returns the expected contexts, or None after a pin reset."""
+        params = self.params
+        sc = self.sc
+        n_tiles = params.n_tiles
+        latency = params.tam_latency
+        pats, base = patterns
+        beats = self.shift_beats + 1
+        total = n_tiles * pat_count * beats
+        compares = {tile: pats.compares(faults.get(tile, []))
+                    for tile in range(n_tiles) if (mask >> tile) & 1}
+        hold_slot = hold_clocks = None
+        if hold is not None:
+            hold_record, hold_clocks = hold
+            hold_slot = model.first_slot_of_record(params, hold_record,
+                                                   self.shift_beats)
+        edges = model.issue_edges(params, total, hold_slot, hold_clocks)
+        first = model.first_fail_slot(params, beats, compares, mask)
+        stop_edge = model.stop_edge(params, edges, first)
+        if stop_edge is None:
+            sys.exit(f"{label}: the run does not stop")
+        abort_edge, cause, err_edge = None, model.CAUSE_NONE, None
+        if ctrl_at is not None:
+            abort_edge = stop_edge + ctrl_at[1]
+            cause = model.CAUSE_SOFTWARE
+        if err_at is not None:
+            err_record, delta = err_at
+            if model.first_slot_of_record(params, err_record, self.shift_beats) \
+                    < first + latency + 3:
+                sys.exit(f"{label}: the ERR's record is needed before S + 1")
+            # ERR sampled at edge Z raises fetch_err in the clock ending at
+            # Z + 1, where the abort is taken.
+            err_edge = stop_edge + delta
+            abort_edge = err_edge + 1
+            cause = model.CAUSE_FETCH
+        aborted = abort_edge is not None and abort_edge <= stop_edge
+        cut = abort_edge if aborted else stop_edge
+        issued, lost = model.cut_slots(params, edges, cut)
+        end_edge = cut + latency + 2
+        error = (model.ERR_FETCH
+                 if err_edge is not None and err_edge <= cut else 0)
+        self.last_stop = first
+        sc.add(C_PRINT, len(sc.cmds), note=label)
+        self.program(base, pat_count, mask, stop=True, fail_skip=0)
+        self.inject(faults)
+        if hold is not None:
+            # Released at edge X, the record's ACK is sampled at X + 1 and
+            # its slot issues at X + 2 (spec: Timing, record 0's example).
+            release = (0 if hold_clocks is None else
+                       model.slot_edge(params, hold_slot) + hold_clocks - 2)
+            sc.add(C_HOLD, 4 * (base + hold_record), release, 0,
+                   note=f"record {hold_record} held "
+                        + ("for good" if hold_clocks is None
+                           else f"{hold_clocks} clocks"))
+        if err_at is not None:
+            sc.add(C_HOLD, 4 * (base + err_record), err_edge - 1, 1,
+                   note=f"ERR on record {err_record}, sampled at S {delta:+d}")
+        sc.add(C_WRSTNMARK, note="count WRSTN clocks from here")
+        self.start(note=f"START ({label})")
+        soft = ctrl_at is not None and ctrl_at[0] == model.CTRL_SOFT_RESET
+        if ctrl_at is not None:
+            sc.add(C_WRAT, R["CTRL"], ctrl_at[0], abort_edge - 1,
+                   note=("SOFT_RESET" if soft else "ABORT")
+                        + f" taken at the stop edge {ctrl_at[1]:+d}")
+        if pin_reset_at is not None:
+            if not 1 <= pin_reset_at <= latency + 2:
+                sys.exit(f"{label}: a pin reset outside the drain")
+            sc.add(C_PINRESETAT, stop_edge + pin_reset_at, 2,
+                   note=f"pin reset in the clock ending at S + {pin_reset_at}")
+            self.expected_txt.append(
+                f"{label}: stop at slot {first}, S = E0 + {stop_edge}, pin "
+                f"reset in the clock ending at S + {pin_reset_at}, "
+                f"{issued} slots issued")
+            for tile in range(n_tiles):
+                counts = (model.strobe_counts(params, beats, self.shift_beats,
+                                              issued, tile)
+                          if (mask >> tile) & 1 else [0, 0, 0])
+                sc.add(C_STROBETILE, tile, *counts,
+                       note=f"tile {tile} strobes up to the pin reset")
+            self.wrappers_reset()
+            self.bypass = [0] * n_tiles
+            self.status = 0
+            self.maps = {"FAIL": 0, "ABORT": 0, "DONE": 0, "ACTIVE": 0}
+            self.reset_values()
+            self.readback()
+            self.mode_check(40)
+            return None
+        sc.add(C_WAITIRQ, 4 * params.run_time(pat_count, self.shift_beats)
+               + 4000, note="wait for DONE")
+        tags = (TAG_STOPPED if not aborted else 0) | ((first + 1) << TAG_SLOT_SHIFT)
+        sc.add(C_RUNTIME, end_edge, RT_COUNTED | tags, self.lat[1], self.lat[2],
+               note=f"run time {end_edge}")
+        sc.add(C_STALLS, lost, note=f"STALL_CYCLES {lost}")
+        if hold is not None:
+            sc.add(C_HOLDCHK, 0 if hold_clocks is None else release + 1, 0,
+                   note="the held record answered where the stall ends")
+        if err_at is not None:
+            sc.add(C_HOLDCHK, err_edge, 1, note="ERR sampled where intended")
+        contexts = {}
+        fail = 0
+        for tile, rows in compares.items():
+            ctx = model.context_of(
+                rows, 0, issued,
+                lambda pat, beat, tile=tile: (n_tiles * (beats * pat + beat)
+                                              + tile))
+            contexts[tile] = ctx
+            if ctx.fail:
+                fail |= 1 << tile
+            self.expected_txt.append(
+                f"{label} tile {tile}: ctx0={ctx.ctx0():08x} "
+                f"ctx1={ctx.ctx1():08x} ctx2={ctx.ctx2():x} "
+                f"faults={faults.get(tile, [])}")
+        self.expected_txt.append(
+            f"{label}: first failing slot {first}, S = E0 + {stop_edge}, "
+            + (f"aborted at E0 + {cut}" if aborted else "stopped")
+            + f", {issued} slots issued, {lost} lost, end E0 + {end_edge}")
+        status = (model.ST_RUN_END | (model.ST_ANY_FAIL if fail else 0)
+                  | self.wsc_ext
+                  | (model.ST_ABORTED | (cause << model.ST_CAUSE_SHIFT)
+                     if aborted else model.ST_STOPPED))
+        sc.rd("STATUS", status, 0x1FF, note="STATUS after the run")
+        self.status = status & 0xFF
+        sc.rd("ERROR", error, model.ERR_ALL)
+        sc.rd("FAIL_ADDR", 4 * (base + err_record) if error else 0)
+        sc.rd("IRQ_STATUS", 1 | (2 if error else 0), 3)
+        self.check_maps(fail, mask if aborted else 0, 0, mask,
+                        stop=0 if aborted else mask)
+        for tile in range(n_tiles):
+            counts = (model.strobe_counts(params, beats, self.shift_beats,
+                                          issued, tile)
+                      if (mask >> tile) & 1 else [0, 0, 0])
+            sc.add(C_STROBETILE, tile, *counts,
+                   note=f"tile {tile} strobes up to the "
+                        + ("abort" if aborted else "stop"))
+        self.check_contexts(contexts, ctx2=True)
+        if soft:
+            # WRSTN follows the run's end edge; registers keep their values
+            # (a stopped run's when the abort came after S).
+            sc.add(C_WAITIDLE, 2000, note="the soft reset's WRSTN pulse ends")
+            sc.add(C_WRSTNCHK, model.WRSTN_CLOCKS, 3,
+                   note="WRSTN after the end edge, one pulse")
+            sc.rd("STATUS", status, 0x1FF, note="the soft reset keeps STATUS")
+            sc.rd("PAT_COUNT", pat_count, note="registers keep their values")
+            self.wrappers_reset()
+            self.readback()
+            self.mode_check(40)
+        return contexts
+
+    def reset_values(self):
+        """Every register of the map at its reset value (spec: Registers)."""
+        params = self.params
+        sc = self.sc
+        sc.rd("ID", model.ID_VALUE)
+        sc.rd("CONFIG", params.n_tiles | (params.tam_w << 8)
+              | (params.tam_latency << 12) | (params.chain_len << 16))
+        sc.rd("SHIFT_BEATS", model.ceil_div(params.chain_len, params.tam_w),
+              note="SHIFT_BEATS at ceil(CHAIN_LEN / TAM_W)")
+        for name in ("STATUS", "ERROR", "IRQ_EN", "IRQ_STATUS", "PAT_BASE",
+                     "PAT_COUNT", "RUN_MODE", "TILE_MASK0", "TILE_MASK1",
+                     "FETCH_TIMEOUT", "FAIL_SKIP", "FAIL_MAP0", "FAIL_MAP1",
+                     "ABORT_MAP0", "ABORT_MAP1", "DONE_MAP0", "DONE_MAP1",
+                     "ACTIVE_MAP0", "ACTIVE_MAP1", "STOP_MAP0", "STOP_MAP1",
+                     "RUN_CYCLES", "STALL_CYCLES", "FAIL_ADDR", "DIAG_INDEX",
+                     "DIAG_CTX0", "DIAG_CTX1", "DIAG_CTX2", "SER_CMD",
+                     "SER_DIN", "SER_DOUT", "WSC_SEL"):
+            sc.rd(name, 0, note=f"{name} at reset")
 
     def random_faults(self, tiles):
         tile_model = model.Tile(self.params, self.chains)
@@ -1558,6 +1739,124 @@ def test_stop(bench):
                   label=f"the mid-run stop with an abort at S {delta:+d}")
 
 
+def first_fail_at(bench, pats, slot):
+    """A single fault on the tile of inward slot `slot` whose first failing
+    compare is in that slot."""
+    n_tiles = bench.params.n_tiles
+    pat, beat = divmod(slot // n_tiles, bench.shift_beats + 1)
+    if beat >= bench.shift_beats:
+        sys.exit(f"model: slot {slot} is not a shift slot")
+
+    def first_there(rows):
+        fails = [(p, b) for p, b, fail in rows if fail]
+        return bool(fails) and fails[0] == (pat, beat)
+    return find_fault(bench, pats, slot % n_tiles, first_there)[0]
+
+
+def test_stop_drain(bench):
+    """Stop on fail around a stall of the issue stage (a record the pattern
+    slave holds back): S at the stall's first clock, S inside a stall that
+    began at If + 1 and at its last clock, one lost slot at each edge from
+    If + 1 to If + 1 + TL, three lost slots before If; a SOFT_RESET taken at
+    S and in each clock of the drain; a pin reset in each clock of the
+    drain, each followed by a stopped run; a fetch ERR sampled at S - 1, S
+    and S + 1.  The first failing slot k and a few later failing slots are
+    placed by single faults whose first failing compare is there; nothing is
+    compared outside their beats."""
+    params = bench.params
+    n_tiles = params.n_tiles
+    latency = params.tam_latency
+    pat_count = bench.case.get("pat_count", 4)
+    shift_beats = bench.shift_beats
+    beats = shift_beats + 1
+    all_tiles = bench.all_tiles
+    if shift_beats < 3 or pat_count < 2:
+        sys.exit("stop_drain needs three shift beats and two patterns")
+    bench.broadcast(model.OP_INTEST)
+    bench.readback()
+
+    def is_shift(slot):
+        return (slot // n_tiles) % beats < shift_beats
+
+    def setup(slots):
+        """Patterns comparing only in the beats of `slots` (the first one is
+        k) and faults failing first there, one tile each; a later slot whose
+        tile is already taken, or that is no shift slot, is left out."""
+        tiles, placed = set(), []
+        for slot in slots:
+            if is_shift(slot) and slot % n_tiles not in tiles:
+                tiles.add(slot % n_tiles)
+                placed.append(slot)
+        wanted = {divmod(slot // n_tiles, beats) for slot in placed}
+        patterns = bench.make_patterns(
+            pat_count, keep=lambda pat, beat: (pat, beat) in wanted)
+        faults = {slot % n_tiles: first_fail_at(bench, patterns[0], slot)
+                  for slot in placed}
+        return patterns, faults
+
+    def run_case(label, slots, **options):
+        patterns, faults = setup(slots)
+        bench.drain_run(pat_count, all_tiles, faults, patterns, label,
+                        **options)
+        if bench.last_stop != slots[0]:
+            sys.exit(f"model: {label}: the first failing slot is not {slots[0]}")
+        return patterns, faults
+
+    # The held record is pattern 1, shift beat 2; its beat's first slot is
+    # due at edge T = I0 + hold_slot.
+    hold_record = shift_beats + 2
+    hold_slot = model.first_slot_of_record(params, hold_record, shift_beats)
+    # S at T, the stall's first clock, held for good or for that clock.
+    k = hold_slot - latency - 2
+    for clocks in (None, 1):
+        run_case("stop at the first clock of a stall"
+                 + (", held for good" if clocks is None else ", one clock"),
+                 [k, k + 1, hold_slot], hold=(hold_record, clocks))
+    # A stall from If + 1 through S, held for good, and one whose last clock
+    # is S: the held slot would issue at S + 1.
+    k = hold_slot - 1
+    for clocks in (None, latency + 2):
+        run_case("stop inside a stall from If + 1"
+                 + (", held for good" if clocks is None else ", ending at S"),
+                 [k, hold_slot], hold=(hold_record, clocks))
+    # One lost slot at If + 1 + m: STALL_CYCLES 1, S unchanged; at m = TL
+    # the held slot would issue at S, where the stop wins.
+    for m in range(latency + 1):
+        k = hold_slot - 1 - m
+        run_case(f"stop with one lost slot at If + 1 + {m}",
+                 [k, hold_slot, hold_slot + 1], hold=(hold_record, 1))
+    # Three lost slots before If add to the run time.
+    k = hold_slot
+    run_case("stop after three lost slots", [k, k + 1],
+             hold=(hold_record, 3))
+    # Resets in the drain: the first failing compare at pattern 1, shift
+    # beat L / 2, tile 1, another in the last drained slot and one in the
+    # first slot not issued.
+    mid = n_tiles * (beats + shift_beats // 2) + 1
+    mid_slots = [mid, mid + latency + 1, mid + latency + 2]
+    for delta in range(latency + 3):
+        run_case(f"SOFT_RESET taken at the stop edge {delta:+d}", mid_slots,
+                 ctrl_at=(model.CTRL_SOFT_RESET, delta))
+        bench.broadcast(model.OP_INTEST)
+    for delta in range(1, latency + 3):
+        patterns, faults = run_case(
+            f"pin reset in the clock ending at S + {delta}", mid_slots,
+            pin_reset_at=delta)
+        bench.broadcast(model.OP_INTEST)
+        bench.drain_run(pat_count, all_tiles, faults, patterns,
+                        f"stopped run after the pin reset at S + {delta}")
+    # A fetch ERR on the first record needed after S + 1, sampled at S - 1
+    # (the abort at S wins), at S (the stop stands, FETCH_ERR and FAIL_ADDR
+    # set) and at S + 1 (after the stop: ignored).
+    err_record = next(
+        rec for rec in range(pat_count * shift_beats)
+        if model.first_slot_of_record(params, rec, shift_beats)
+        >= mid + latency + 3)
+    for delta in (-1, 0, 1):
+        run_case(f"fetch ERR sampled at the stop edge {delta:+d}", mid_slots,
+                 err_at=(err_record, delta))
+
+
 def load_wbr(bench):
     """EXTEST, then one chain-long scan (CaptureWR first, UpdateWR last) that
     leaves every update stage and input cell at a random value away from
@@ -2129,7 +2428,8 @@ TESTS = {"wir": test_wir, "inward": test_inward, "campaign": test_campaign,
          "outward_multi": test_outward_multi,
          "extest_serial": test_extest_serial, "n64": test_n64,
          "saturation": test_saturation, "fail_walk": test_fail_walk,
-         "stop": test_stop, "modes": test_modes,
+         "stop": test_stop, "stop_drain": test_stop_drain,
+         "modes": test_modes,
          "modes_ext": test_modes_ext}
 
 

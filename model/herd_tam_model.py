@@ -4,8 +4,9 @@ Tile next-state and output function of the testbench's behavioural tile,
 wrapper boundary register placement and segment stitching, the inward and
 outward beat protocols, the serial boundary-register chain, pattern
 generation, masking, per-tile diagnosis contexts (fail walk included), stop
-on fail, the run-time formula, the wrapper's two-edge mode change and the
-parallel bypass register.  Standard library only.
+on fail (also around a stall of the issue stage), the run-time formula, the
+wrapper's two-edge mode change and the parallel bypass register.  Standard
+library only.
 """
 
 import random
@@ -415,6 +416,55 @@ def stop_point(params, pat_count, beats, compares, mask):
     if first is None or first + 2 + params.tam_latency > total - 1:
         return None, total
     return first, first + 2 + params.tam_latency
+
+
+def first_slot_of_record(params, record, shift_beats, outward=False):
+    """Slot index of the first slot of the shift beat that fetches record
+    `record` = p * L + b (spec: Beats, patterns and records)."""
+    beats = shift_beats + (2 if outward else 1)
+    pat, beat = divmod(record, shift_beats)
+    return params.n_tiles * (beats * pat + beat)
+
+
+def issue_edges(params, total, hold_slot=None, hold_clocks=None):
+    """Issue edge, counted from the START accept edge E0, of each of the
+    `total` slots of a run whose one stall holds the first slot of a shift
+    beat, slot `hold_slot`, for `hold_clocks` clocks (spec: Timing, Stall):
+    the slots before it issue at I0 + j, I0 = N_TILES + 1, the later ones
+    that many clocks later.  With hold_clocks None the record never comes:
+    slot hold_slot and every later one never issue (None)."""
+    edges = []
+    for slot in range(total):
+        if hold_slot is None or slot < hold_slot:
+            edges.append(slot_edge(params, slot))
+        elif hold_clocks is None:
+            edges.append(None)
+        else:
+            edges.append(slot_edge(params, slot) + hold_clocks)
+    return edges
+
+
+def stop_edge(params, edges, first):
+    """Stop on fail with stalls (spec: Timing, Stop on fail): the stop edge
+    S = If + 2 + TAM_LATENCY, If the issue edge of the first failing slot
+    `first`; None without a failing slot or when S comes after the edge at
+    which the run's last slot would issue (a last slot that never issues
+    comes after every edge)."""
+    if first is None or edges[first] is None:
+        return None
+    stop = edges[first] + 2 + params.tam_latency
+    if edges[-1] is not None and stop > edges[-1]:
+        return None
+    return stop
+
+
+def cut_slots(params, edges, cut):
+    """Slots issued before a stop or an abort taken at edge `cut` (no slot
+    issues at the cut or later), and the lost slots counted in STALL_CYCLES:
+    the issue edges from I0 to cut - 1 at which no slot issued (the clock
+    ending at the cut is not a lost slot)."""
+    issued = sum(1 for edge in edges if edge is not None and edge < cut)
+    return issued, cut - slot_edge(params, 0) - issued
 
 
 def prefill_stalls(params, latency):

@@ -91,7 +91,10 @@ module herd_tam_top_tb
     C_WRAT       = 58,
     C_STALLS     = 59,
     C_WATCHTILE  = 60,
-    C_BYPASS     = 61
+    C_BYPASS     = 61,
+    C_HOLD       = 62,
+    C_HOLDCHK    = 63,
+    C_PINRESETAT = 64
   } cmd_e;
 
   typedef enum int {
@@ -457,6 +460,42 @@ module herd_tam_top_tb
       if (ext_wso_check && ext_wso !== eng_wso) error("ext_wso_o differs from wso_i");
     end
     irq_prev = irq;
+  end
+
+  // ---------------------------------------------------------------------------
+  // A record the pattern memory holds back (C_HOLD): from the next START on,
+  // the edge that accepts its request, its release at the falling edge
+  // before edge E0 + hold_release (0: none) as an ACK or an ERR, the first
+  // response the engine samples from the release edge on, and CYC in the
+  // clock of the response the release aims at.
+  // ---------------------------------------------------------------------------
+  bit hold_live = 1'b0;
+  bit hold_as_err = 1'b0;
+  int hold_start_count = 0;
+  logic [31:0] hold_addr = 32'h0;
+  longint hold_release = 0;
+  longint hold_accept_edge = -1;
+  longint hold_resp_edge = -1;
+  logic hold_resp_cyc = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && hold_live && start_count == hold_start_count + 1) begin
+      if (pat_cyc && pat_stb && !pat_stall && pat_adr == hold_addr && hold_accept_edge < 0)
+        hold_accept_edge = edge_count + 1;
+      if (hold_release > 0 && edge_count >= start_edge + hold_release) begin
+        if (edge_count == start_edge + hold_release) hold_resp_cyc = pat_cyc;
+        if (pat_cyc && (pat_ack || pat_err) && hold_resp_edge < 0) hold_resp_edge = edge_count + 1;
+      end
+      // The slave answers at the next edge, so the engine samples the
+      // response one edge later.
+      if (hold_release > 0 && edge_count + 1 == start_edge + hold_release) begin
+        u_mem.hang_en = 1'b0;
+        if (hold_as_err) begin
+          u_mem.err_en   = 1'b1;
+          u_mem.err_addr = hold_addr;
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -916,10 +955,13 @@ module herd_tam_top_tb
                     "record 0 waited %0d clocks, beyond the bound %0d", record0_wait, N_TILES - 2));
             mode = (record0_wait <= N_TILES - 2) ? 0 : 2;
           end
-          target = (mode == 0) ? "0" : (mode == 1) ? "> 0" : "any";
+          // Mode 5: the run time is exact and STALL_CYCLES is checked on its
+          // own (C_STALLS), for a stop whose lost slots do not all add.
+          target = (mode == 0) ? "0" : (mode == 1) ? "> 0" : (mode == 5) ? "C_STALLS" : "any";
           if (show) begin
             $display("FIGURE: run_time_%s = %0d (target %0d)", tag, run_time,
-                     (mode == 0) ? longint'(arg[0]) : longint'(arg[0]) + longint'(stalls));
+                     (mode == 0 || mode == 5) ? longint'(arg[0]) :
+                     longint'(arg[0]) + longint'(stalls));
             $display("FIGURE: stall_cycles_%s = %0d (target %s)", tag, stalls, target);
           end
           // STALL bursts: each must have held a presented request.
@@ -952,7 +994,7 @@ module herd_tam_top_tb
             error($sformatf("RUN_CYCLES %0d differs from the measured %0d", data, run_time));
           if (mode == 0 && stalls != 0) error($sformatf("%0d stall cycles", stalls));
           if (mode == 1 && stalls == 0) error("no stall counted beyond the latency bound");
-          if (run_time != longint'(arg[0]) + ((mode == 0) ? 0 : longint'(stalls)))
+          if (run_time != longint'(arg[0]) + ((mode == 0 || mode == 5) ? 0 : longint'(stalls)))
             error($sformatf("run time %0d, expected %0d + %0d stalls", run_time, arg[0], stalls));
         end
         C_WAITIDLE: begin
@@ -1595,6 +1637,66 @@ module herd_tam_top_tb
         C_STALLS: begin
           host_rd(REG_STALL_CYCLES, data);
           if (data != arg[0]) error($sformatf("STALL_CYCLES %0d, expected %0d", data, arg[0]));
+        end
+        // The pattern memory holds back byte address arg0 in the next run and
+        // releases it at the falling edge before edge E0 + arg1 (0: not
+        // during the run), as an ERR with arg2 bit 0, else as an ACK.
+        C_HOLD: begin
+          hold_live = 1'b1;
+          hold_start_count = start_count;
+          hold_addr = arg[0];
+          hold_release = longint'(arg[1]);
+          hold_as_err = arg[2][0];
+          hold_accept_edge = -1;
+          hold_resp_edge = -1;
+          hold_resp_cyc = 1'b0;
+          u_mem.hang_en = 1'b1;
+          u_mem.hang_addr = arg[0];
+        end
+        // Bench timing of the held record: with arg0 not 0, its request was
+        // accepted by the release edge and the engine sampled its response at
+        // edge E0 + arg0; with arg1 bit 0 a missing response passes where CYC
+        // was already low in that clock (the specification lets CYC fall
+        // there). Then the memory answers normally again.
+        C_HOLDCHK: begin
+          if (arg[0] != 0) begin
+            if (hold_resp_edge < 0 && arg[1][0] && !hold_resp_cyc)
+              $display(
+                  "INFO: cmd %0d: CYC low in the clock ending at E0 + %0d: no response there",
+                  cmd_index,
+                  arg[0]
+              );
+            else if (hold_accept_edge < 0 || hold_accept_edge > start_edge + hold_release ||
+                     hold_resp_edge != start_edge + longint'(arg[0]))
+              error($sformatf(
+                    "bench timing: held record 0x%08h accepted at E0 + %0d, response sampled at E0 + %0d, wanted by E0 + %0d and at E0 + %0d",
+                    hold_addr,
+                    hold_accept_edge - start_edge,
+                    hold_resp_edge - start_edge,
+                    hold_release,
+                    arg[0]
+                    ));
+          end
+          hold_live = 1'b0;
+          u_mem.hang_en = 1'b0;
+          u_mem.err_en = 1'b0;
+        end
+        // Pin reset asserted in the clock ending at edge E0 + arg0 (at the
+        // falling edge before it) for arg1 clocks; the run must still be
+        // busy then.
+        C_PINRESETAT: begin
+          longint target;
+          target = start_edge + longint'(arg[0]);
+          @(negedge clk);
+          if (edge_count > target - 1)
+            error($sformatf("timed pin reset: edge E0 + %0d already past", arg[0]));
+          while (edge_count < target - 1) @(negedge clk);
+          if (irq === 1'b1 || irq_rise_edge >= start_edge)
+            error($sformatf("the run ended before the pin reset at E0 + %0d", arg[0]));
+          rst_n = 1'b0;
+          repeat (arg[1]) @(negedge clk);
+          rst_n = 1'b1;
+          repeat (4) @(posedge clk);
         end
         default: begin
           $display("TEST FAILED: cmd %0d: unknown command %0d", cmd_index, op);

@@ -2077,7 +2077,7 @@ module tb_engine_seq #(
       // S; FETCH_TIMEOUT set to the first aborts at S (cause 2), set to the
       // second lets the stop stand with FETCH_TIMEOUT set.
       begin
-        int lat, hang_rec, quiet_s, quiet_s1;
+        int lat, hang_rec, quiet_s, quiet_s1, quiet_sp1;
         longint stop_rel;
         lat = N_TILES / 2;
         bench_fixed_latency = lat;
@@ -2099,8 +2099,9 @@ module tb_engine_seq #(
           u_mem.hang_addr = 32'h0000_D000 + 32'(4 * hang_rec);
           bench_fixed_latency = lat;
           fault_run("stop_hung_fetch", PC, SB, 1'b0, all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
-          quiet_s  = pat_quiet_ring[last_stop_edge%PAT_RING];
-          quiet_s1 = pat_quiet_ring[(last_stop_edge-1)%PAT_RING];
+          quiet_s   = pat_quiet_ring[last_stop_edge%PAT_RING];
+          quiet_s1  = pat_quiet_ring[(last_stop_edge-1)%PAT_RING];
+          quiet_sp1 = pat_quiet_ring[(last_stop_edge+1)%PAT_RING];
           checks++;
           if (last_stop_edge < 0 || quiet_s1 < 1 || quiet_s != quiet_s1 + 1) begin
             fail_now(
@@ -2118,6 +2119,30 @@ module tb_engine_seq #(
               bench_fixed_latency = lat;
               fault_run(shift ? "stop_timeout_at_sm1" : "stop_timeout_at_s", PC, SB, 1'b0,
                         all_tiles, 1'b1, 16'h0, NO_ABORT, 1'b0, 1'b0);
+            end
+            // Set one or two beyond the count at S, the limit is reached in
+            // the clock ending at S + 1 (CYC may still be high there) or
+            // would be at S + 2 (CYC low): after the stop, so ignored like a
+            // later response, no error bit and FAIL_ADDR 0, the run stopped.
+            // In the hung run the count at S + 1 is one more than at S
+            // exactly when CYC is high there with no response.
+            checks++;
+            if (quiet_sp1 != 0 && quiet_sp1 != quiet_s + 1)
+              fail_now(
+                  $sformatf(
+                  "stop with a timeout: bench, count %0d at S and %0d at S + 1", quiet_s, quiet_sp1
+                  ));
+            for (int delta = 1; delta <= 2; delta++) begin
+              add_fault(1, record_of_slot(mid_slot, SB, KB), all_lanes);
+              u_mem.hang_en = 1'b1;
+              u_mem.hang_addr = 32'h0000_D000 + 32'(4 * hang_rec);
+              bench_fetch_timeout = 16'(quiet_s + delta);
+              bench_fetch_at = delta;
+              bench_fetch_is_timeout = 1'b1;
+              bench_fetch_addr = 32'h0000_D000 + 32'(4 * hang_rec);
+              bench_fixed_latency = lat;
+              fault_run($sformatf("stop_timeout_at_sp%0d", delta), PC, SB, 1'b0, all_tiles, 1'b1,
+                        16'h0, NO_ABORT, 1'b0, 1'b0);
             end
           end
         end
