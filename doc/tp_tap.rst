@@ -29,10 +29,14 @@ All live in ``tb/tap/``.
        ``phase_min`` clocks or a number drawn in
        ``[phase_min, phase_max]``; TMS and TDI change with the falling TCK
        edge and TDO is strobed at the end of the high phase, just before the
-       next falling edge (the specification's tester strobe at clk / 4);
-       tasks for one TCK cycle, a path to a state, five TMS-high TCKs, a
-       TRST_N pulse and IR and DR scans of up to 512 bits, optionally through
-       Pause-xR
+       next falling edge (the specification's tester strobe at clk / 4),
+       or, as an option, just before the rising edge (a probe or the next
+       device of a board chain); fixed low and high phases for an asymmetric
+       TCK; as options TMS and TDI random from one clock after each rising
+       TCK edge to the falling edge and from the falling edge to the rising
+       edge, where they take their values (the chapter's pin window); tasks for
+       one TCK cycle, a path to a state, five TMS-high TCKs, a TRST_N pulse
+       and IR and DR scans of up to 512 bits, optionally through Pause-xR
    * - ``tap_ref_model.sv``
      - the reference model of the TAP chapter, clock for clock: the reset
        synchroniser, the four-bit synchroniser and the TCK and TRST_N flops of
@@ -87,6 +91,43 @@ Tests
    * - ``tap_unit_ir8``
      - ``IR_W`` 8
      - the same at the long end: all 256 opcodes
+   * - ``tap_unit_pin_window``
+     - ``IR_W`` 4; seed 7
+     - every phase below with TMS and TDI valid only in the chapter's
+       window, from each rising TCK pin edge (changing with it) to one clk
+       period after it, random from then to the rising edge after
+   * - ``tap_unit_bridge_edges``
+     - ``IR_W`` 4; seed 21
+     - the bridge at the edges of its table, the bench answering in the
+       slave's place: a read's ACK at the very edge of the next scan's
+       falling step in Update-DR (that request refused, REFUSED and the read
+       data captured next, one cycle on the bus); an ACK at the rising step
+       that leaves Capture-DR (BUSY, not DONE, captured; DONE and ACK at the
+       next scan); STALL for the whole limit (TIMEOUT; STB and CYC high for
+       exactly 256 clocks); an ACK while the request is still stalled (ends
+       with ACK, STB and CYC low at once); an ACK held high from before the
+       issue (ignored with CYC low, taken at the first edge after the issue:
+       CYC high one clock); TRST_N falling with the TCK pin in Update-DR (no
+       transfer, Test-Logic-Reset, the bridge's status kept)
+   * - ``tap_unit_beyond_model``, ``tap_unit_beyond_model_ir3``
+     - ``IR_W`` 4 and 3 (IDCODE 0x2ABCD0F3); seeds 11, 13
+     - with the model compared at every clock (the chapter defines its
+       steps per clk edge, so beyond the limit too the TAP's steps,
+       registers, enables, bridge and TDO, an external chain's tail as it
+       stands at the falling step, follow it): a CTL_ACCESS write and read
+       at TCK phases of 1 clock and of 1 or 2 (a slave with latency 1 to 20
+       and 20 % STALL), each checked by a status scan at the limit (read
+       data, the slave's memory, four transfers issued); then 800 TCKs each
+       with phases of 1 clock, of 1 or 2 and of 1 to 3, random TMS and TDI
+       and an occasional TRST_N; then five TMS-high TCKs at the limit and
+       IDCODE
+   * - ``tap_unit_rise_strobe``
+     - ``IR_W`` 4; seed 17
+     - TDO taken just before the rising TCK edge with 4 clocks low and 2
+       high (the chapter's figure for such a receiver): IDCODE, the opcode
+       phase (every register's length and capture value), WIR_SCAN and
+       WDR_SCAN scans of the wrapper chain, SAMPLE/PRELOAD and EXTEST scans
+       of the pad register, a bridge write and read
    * - ``tap_chip``
      - chip defaults (16 tiles, ``TAM_W`` 8), 64 exposed cells, 3 patterns,
        TCK at the limit
@@ -125,11 +166,23 @@ Tests
        core inputs at their safe values; TRST_N in a WIR shift: every wrapper
        NORMAL, IDCODE
 
-Phases of the unit test (every ``tap_unit*`` test runs all of them, in this
-order; the reference model compares every output at every clock
-throughout, and monitors fail on an unknown output, an enable longer than
-one clock, two of capture, shift and update together, TDO not 0 while
-disabled, STB without CYC):
+Phases of the unit test (``tap_unit``, ``tap_unit_seed5``, ``tap_unit_ir3``,
+``tap_unit_ir8`` and ``tap_unit_pin_window`` run all of them, in this order; the
+reference model compares every output at every clock throughout, and
+monitors fail on an unknown output, an enable longer than one clock, two of
+capture, shift and update together, TDO not 0 while disabled, STB without
+CYC). In every ``tap_unit*`` test, from the first reset on, the TAP's inputs
+(``wso_i``, ``bsr_so_i``, ``ctl_dat_i``, ``ctl_ack_i``, ``ctl_err_i``,
+``ctl_stall_i``) arrive half a clock after the edge that launched them, and
+step monitors, on also beyond the TCK limit, take the rising and falling
+steps and the reset condition from the model's decode of the pins: no
+output changes between clk edges (every output a flop); TDO and its enable
+change only at a falling step or under the reset condition; capture and
+shift enables follow a rising step, update enables a falling one; ``wsi_o``
+and ``bsr_si_o`` change only with their shift enable; ``select_wir``,
+``bsr_select_o`` and ``bsr_extest_o`` change only at a falling step or in
+Test-Logic-Reset; CYC rises only at a falling step and the request fields
+change only at that issue edge:
 
 .. list-table::
    :header-rows: 1

@@ -21,8 +21,21 @@ module tap_pin_driver #(
   // number drawn in [phase_min, phase_max] when phase_max is larger.
   int phase_min = 2;
   int phase_max = 2;
+  // Fixed low and high phases (clocks) when nonzero, for an asymmetric TCK.
+  int low_fixed = 0;
+  int high_fixed = 0;
+  // TDO strobed just before the rising TCK edge, as the next device of a
+  // board chain or a probe that samples at the rising edge takes it, instead
+  // of at the end of the high phase.
+  bit strobe_at_rise = 1'b0;
   // Pins change this many time units after a clk rising edge, away from it.
   int pin_skew = 1;
+  // The chapter's pin timing guarantees TMS and TDI only from the rising TCK
+  // edge to one clk period after it. With hold_noise they take random values
+  // from then until the falling edge; with setup_noise they are random from
+  // the falling edge and take their values with the rising edge itself.
+  bit hold_noise = 1'b0;
+  bit setup_noise = 1'b0;
 
   tap_model_state_e state = TAP_TEST_LOGIC_RESET;
   longint tck_rise_count = 0;
@@ -87,24 +100,36 @@ module tap_pin_driver #(
   task automatic do_cycle(input logic tms, input logic tdi, output logic tdo);
     int low;
     int high;
-    low  = draw_phase();
-    high = draw_phase();
+    low  = (low_fixed > 0) ? low_fixed : draw_phase();
+    high = (high_fixed > 0) ? high_fixed : draw_phase();
     after_edge();
     tck_o = 1'b0;
-    tms_o = tms;
-    tdi_o = tdi;
+    tms_o = setup_noise ? 1'($urandom) : tms;
+    tdi_o = setup_noise ? 1'($urandom) : tdi;
     tck_fall_count++;
     last_fall_edge = clk_edges;
     for (int clock = 1; clock < low; clock++) after_edge();
+    if (strobe_at_rise) begin
+      @(negedge clk);
+      tdo = tdo_i;
+    end
     after_edge();
     tck_o = 1'b1;
+    tms_o = tms;
+    tdi_o = tdi;
     tck_rise_count++;
     last_rise_edge = clk_edges;
     state = tap_next(state, tms);
-    for (int clock = 1; clock < high; clock++) after_edge();
+    for (int clock = 1; clock < high; clock++) begin
+      after_edge();
+      if (hold_noise) begin
+        tms_o = 1'($urandom);
+        tdi_o = 1'($urandom);
+      end
+    end
     // Strobe TDO in the last clock of the high phase.
     @(negedge clk);
-    tdo = tdo_i;
+    if (!strobe_at_rise) tdo = tdo_i;
     last_tdo = tdo;
     last_tdo_en = tdo_en_i;
   endtask

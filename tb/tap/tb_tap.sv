@@ -66,6 +66,17 @@ module tb_tap
   logic slave_ack;
   logic slave_err;
   logic slave_stall;
+  // The TAP's inputs as it sees them: half a clock after the edge that
+  // launched them, so that a path from an input to an output through logic
+  // alone shows as an output change between clk edges (the chapter: every
+  // output is a flop output). Sampled at the next edge, they are unchanged.
+  localparam int InputDelay = 4;
+  logic wso_late;
+  logic bsr_so_late;
+  logic [31:0] ctl_dat_late;
+  logic ctl_ack_late;
+  logic ctl_err_late;
+  logic ctl_stall_late;
 
   initial begin
     clk = 1'b0;
@@ -86,25 +97,32 @@ module tb_tap
       .tdo_oe_o     (tdo_oe),
       .wsc_o        (wsc),
       .wsi_o        (wsi),
-      .wso_i        (wso),
+      .wso_i        (wso_late),
       .bsr_select_o (bsr_select),
       .bsr_extest_o (bsr_extest),
       .bsr_capture_o(bsr_capture),
       .bsr_shift_o  (bsr_shift),
       .bsr_update_o (bsr_update),
       .bsr_si_o     (bsr_si),
-      .bsr_so_i     (bsr_so),
+      .bsr_so_i     (bsr_so_late),
       .ctl_cyc_o    (ctl_cyc),
       .ctl_stb_o    (ctl_stb),
       .ctl_we_o     (ctl_we),
       .ctl_adr_o    (ctl_adr),
       .ctl_dat_o    (ctl_dat_w),
       .ctl_sel_o    (ctl_sel),
-      .ctl_dat_i    (ctl_dat_r),
-      .ctl_ack_i    (ctl_ack),
-      .ctl_err_i    (ctl_err),
-      .ctl_stall_i  (ctl_stall)
+      .ctl_dat_i    (ctl_dat_late),
+      .ctl_ack_i    (ctl_ack_late),
+      .ctl_err_i    (ctl_err_late),
+      .ctl_stall_i  (ctl_stall_late)
   );
+
+  assign #InputDelay wso_late = wso;
+  assign #InputDelay bsr_so_late = bsr_so;
+  assign #InputDelay ctl_dat_late = ctl_dat_r;
+  assign #InputDelay ctl_ack_late = ctl_ack;
+  assign #InputDelay ctl_err_late = ctl_err;
+  assign #InputDelay ctl_stall_late = ctl_stall;
 
   tap_pin_driver #(
       .MAX_BITS(MaxBits)
@@ -128,12 +146,12 @@ module tb_tap
       .tms_i        (tms),
       .tdi_i        (tdi),
       .trst_n_i     (trst_n),
-      .wso_i        (wso),
-      .bsr_so_i     (bsr_so),
-      .ctl_dat_i    (ctl_dat_r),
-      .ctl_ack_i    (ctl_ack),
-      .ctl_err_i    (ctl_err),
-      .ctl_stall_i  (ctl_stall),
+      .wso_i        (wso_late),
+      .bsr_so_i     (bsr_so_late),
+      .ctl_dat_i    (ctl_dat_late),
+      .ctl_ack_i    (ctl_ack_late),
+      .ctl_err_i    (ctl_err_late),
+      .ctl_stall_i  (ctl_stall_late),
       .tdo_o        (tdo),
       .tdo_oe_o     (tdo_oe),
       .wsc_o        (wsc),
@@ -173,21 +191,33 @@ module tb_tap
 
   // The bench's own responder, for the answers a registered slave cannot
   // give: ACK or ERR in the clock that presents the request (accepted and
-  // answered at one edge), and stray ACK or ERR with CYC low. While own_resp
-  // is set the slave sees no cycle. Switched only with the bridge idle.
+  // answered at one edge), stray ACK or ERR with CYC low, STALL held, and an
+  // ACK at the very edge of a TAP step (the falling step in Update-DR or the
+  // rising step that leaves Capture-DR, as the model decodes them from the
+  // pins). While own_resp is set the slave sees no cycle. Switched only with
+  // the bridge idle.
   bit own_resp = 1'b0;
   bit own_ack_at_request = 1'b0;
   bit own_err_at_request = 1'b0;
+  bit own_ack_at_update = 1'b0;
+  bit own_ack_at_capture = 1'b0;
   logic own_ack_force = 1'b0;
   logic own_err_force = 1'b0;
+  logic own_stall_force = 1'b0;
   logic [31:0] own_rdata = 32'h0;
+  logic own_update_step;
+  logic own_capture_step;
 
+  assign own_update_step = u_ref.fall && !u_ref.reset_cond && (u_ref.state == TAP_UPDATE_DR);
+  assign own_capture_step = u_ref.rise && !u_ref.reset_cond && (u_ref.state == TAP_CAPTURE_DR);
   assign slave_cyc = ctl_cyc & ~own_resp;
   assign slave_stb = ctl_stb & ~own_resp;
   assign ctl_dat_r = own_resp ? own_rdata : slave_dat;
-  assign ctl_ack = own_resp ? (own_ack_force | (own_ack_at_request & ctl_cyc & ctl_stb)) : slave_ack;
+  assign ctl_ack = own_resp ? (own_ack_force | (own_ack_at_request & ctl_cyc & ctl_stb) |
+                               (own_ack_at_update & own_update_step) |
+                               (own_ack_at_capture & own_capture_step)) : slave_ack;
   assign ctl_err = own_resp ? (own_err_force | (own_err_at_request & ctl_cyc & ctl_stb)) : slave_err;
-  assign ctl_stall = own_resp ? 1'b0 : slave_stall;
+  assign ctl_stall = own_resp ? own_stall_force : slave_stall;
 
   // ---------------------------------------------------------------------------
   // Behavioural wrapper chain (WIR and data-register views) and pad register
@@ -291,13 +321,18 @@ module tb_tap
 
   always @(posedge clk) clk_edges <= clk_edges + 1;
 
+  // The monitors start at the first reset: from a random initial state a
+  // simulator may see a falling clk edge at time 0, before any reset.
+  bit reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen = 1'b1;
+
   always @(negedge clk) begin
     logic [5:0] enables;
     if (clk_edges > watchdog_edges) begin
       $display("TEST FAILED: watchdog after %0d clocks in %s", clk_edges, phase_name);
       $fatal(1, "watchdog");
     end
-    if (rst_n === 1'b1) begin
+    if (rst_n === 1'b1 && reset_seen) begin
       enables = {wsc.capture_wr, wsc.shift_wr, wsc.update_wr, bsr_capture, bsr_shift, bsr_update};
       if ($isunknown(
               tdo
@@ -394,6 +429,86 @@ module tb_tap
     end else begin
       enables_prev = '0;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Step monitors, on from the first reset in every phase, also beyond the TCK
+  // limit where the model comparison is off: they take the rising and falling
+  // steps and the reset condition from the model, which decodes them from the
+  // pins alone. TDO and its enable change only at a falling step or under the
+  // reset condition; capture and shift enables follow a rising step, update
+  // enables a falling one; WSI and the pad serial input change only with their
+  // shift enable; the instruction's selects change only at a falling step or
+  // in Test-Logic-Reset (WRSTN low); CYC rises only at a falling step and the
+  // request fields change only at that issue edge; no output changes between
+  // clk edges.
+  // ---------------------------------------------------------------------------
+  bit step_check = 1'b0;
+  bit step_rst_prev = 1'b0;
+  logic step_rise_before = 1'b0;
+  logic step_fall_before = 1'b0;
+  logic step_reset_before = 1'b0;
+  logic step_wrstn_before = 1'b0;
+  logic [1:0] step_tdo_prev = '0;
+  logic step_wsi_prev = 1'b0;
+  logic step_bsr_si_prev = 1'b0;
+  logic [2:0] step_sel_prev = '0;
+  logic step_cyc_prev = 1'b0;
+  logic [44:0] step_req_prev = '0;
+  int cyc_rises = 0;
+  int stb_clocks = 0;
+  time last_edge_time = 0;
+
+  always @(posedge clk) last_edge_time = $time;
+
+  always @(tdo, tdo_oe, wsc, wsi, bsr_select, bsr_extest, bsr_capture, bsr_shift, bsr_update,
+           bsr_si, ctl_cyc, ctl_stb, ctl_we, ctl_adr, ctl_dat_w, ctl_sel) begin
+    if (step_check && rst_n === 1'b1 && $time != last_edge_time)
+      error($sformatf("an output changed between clk edges (time %0t)", $time));
+  end
+
+  always @(negedge clk) begin
+    logic cyc_rise;
+    cyc_rise = ctl_cyc === 1'b1 && step_cyc_prev === 1'b0;
+    if (step_check && rst_n === 1'b1 && step_rst_prev) begin
+      if ({tdo, tdo_oe} !== step_tdo_prev && !(step_fall_before || step_reset_before))
+        error($sformatf(
+              "TDO or its enable changed at clk edge %0d without a falling step", clk_edges));
+      if ((wsc.capture_wr || wsc.shift_wr || bsr_capture || bsr_shift) && !step_rise_before)
+        error($sformatf(
+              "a capture or shift enable after clk edge %0d without a rising step", clk_edges));
+      if ((wsc.update_wr || bsr_update) && !step_fall_before)
+        error($sformatf("an update enable after clk edge %0d without a falling step", clk_edges));
+      if (wsi !== step_wsi_prev && wsc.shift_wr !== 1'b1)
+        error($sformatf("wsi_o changed at clk edge %0d without ShiftWR", clk_edges));
+      if (bsr_si !== step_bsr_si_prev && bsr_shift !== 1'b1)
+        error($sformatf("bsr_si_o changed at clk edge %0d without a pad shift", clk_edges));
+      if ({wsc.select_wir, bsr_select, bsr_extest} !== step_sel_prev &&
+          !(step_fall_before || !step_wrstn_before))
+        error($sformatf(
+              "an instruction select changed at clk edge %0d outside Update-IR and Test-Logic-Reset",
+              clk_edges
+              ));
+      if (cyc_rise) begin
+        cyc_rises++;
+        if (!step_fall_before)
+          error($sformatf("CYC rose at clk edge %0d without a falling step", clk_edges));
+      end
+      if ({ctl_we, ctl_adr, ctl_dat_w, ctl_sel} !== step_req_prev && !cyc_rise)
+        error($sformatf("the request fields changed at clk edge %0d outside an issue", clk_edges));
+    end
+    if (ctl_stb === 1'b1) stb_clocks++;
+    step_tdo_prev = {tdo, tdo_oe};
+    step_wsi_prev = wsi;
+    step_bsr_si_prev = bsr_si;
+    step_sel_prev = {wsc.select_wir, bsr_select, bsr_extest};
+    step_cyc_prev = ctl_cyc;
+    step_req_prev = {ctl_we, ctl_adr, ctl_dat_w, ctl_sel};
+    step_rise_before = u_ref.rise;
+    step_fall_before = u_ref.fall;
+    step_reset_before = u_ref.reset_cond;
+    step_wrstn_before = wsc.wrstn;
+    step_rst_prev = (rst_n === 1'b1);
   end
 
   // ---------------------------------------------------------------------------
@@ -578,16 +693,11 @@ module tb_tap
     set_phases(2, 2);
   endtask
 
-  // WIR and data-register scans of the wrapper chain: the chain's update
-  // stages get what TDI shifted, TDO shows what it captured, one capture,
-  // one shift per bit and one update per scan, and, at the limit, the
-  // strobes' clocks relative to the TCK pin edges.
-  task automatic phase_wsc();
+  // WIR and data-register scans of the wrapper chain, with and without a
+  // pause: one CaptureWR, one ShiftWR per bit and one UpdateWR per scan, the
+  // chain updated with TDI, TDO showing the chain's capture.
+  task automatic wsc_scans();
     logic [MaxBits-1:0] data_in;
-    phase_name   = "WSC hand-over";
-    // TCK at the limit throughout: every strobe's clock is checked against
-    // the pin edges.
-    timing_check = 1'b1;
     for (int pass = 0; pass < 4; pass++) begin
       bit wir;
       int pause_after;
@@ -628,6 +738,18 @@ module tb_tap
       if (min_wsc_gap < 3)
         error($sformatf("only %0d idle clocks between WSC strobes at clk / 4", min_wsc_gap));
     end
+  endtask
+
+  // WIR and data-register scans of the wrapper chain: the chain's update
+  // stages get what TDI shifted, TDO shows what it captured, one capture,
+  // one shift per bit and one update per scan, and, at the limit, the
+  // strobes' clocks relative to the TCK pin edges.
+  task automatic phase_wsc();
+    phase_name   = "WSC hand-over";
+    // TCK at the limit throughout: every strobe's clock is checked against
+    // the pin edges.
+    timing_check = 1'b1;
+    wsc_scans();
     // Clock by clock at the limit (the specification's two-bit example): R =
     // S + 2 and F = S + 2, S the first clk edge after the TCK pin edge; each
     // strobe is high in the clock after its edge.
@@ -774,11 +896,10 @@ module tb_tap
     return value !== ((row[index] == "1") ? 1'b1 : 1'b0);
   endfunction
 
-  // Pad register port under SAMPLE/PRELOAD and EXTEST.
-  task automatic phase_pad();
+  // SAMPLE/PRELOAD and EXTEST scans of the pad register with a pause: the
+  // selects, one capture, one shift per bit, one update, TDO from the tail.
+  task automatic pad_scans();
     logic [MaxBits-1:0] data_in;
-    phase_name   = "pad register port";
-    timing_check = 1'b1;
     for (int pass = 0; pass < 2; pass++) begin
       int captures;
       int shifts;
@@ -798,6 +919,13 @@ module tb_tap
       if (pad_upd !== data_in[PAD_BITS-1:0]) error("pad register did not update with TDI");
       if (u_drv.scan_tdo[PAD_BITS-1:0] !== pad_cap) error("TDO did not show the pad capture");
     end
+  endtask
+
+  // Pad register port under SAMPLE/PRELOAD and EXTEST.
+  task automatic phase_pad();
+    phase_name   = "pad register port";
+    timing_check = 1'b1;
+    pad_scans();
     check_scan_example(2);
     check_scan_example(3);
     timing_check = 1'b0;
@@ -1050,12 +1178,239 @@ module tb_tap
     u_ref.check_en = 1'b1;
   endtask
 
+  // The bridge at the edges of its table, with the bench answering in the
+  // slave's place: a request whose Update-DR falls on the edge that ends the
+  // transfer before it (refused: BUSY is the value before the edge), a
+  // capture on the edge that ends a transfer (BUSY, not DONE, captured),
+  // STALL held for the whole limit (TIMEOUT, STB and CYC high for exactly 256
+  // clocks), an ACK while the request is still stalled, an ACK held high from
+  // before the issue (ignored at the issue edge, taken at the next), and
+  // TRST_N falling with the TCK pin in Update-DR (no issue, the bridge
+  // untouched).
+  task automatic phase_bridge_edges();
+    logic [CtlDrW-1:0] cap;
+    logic [CtlDrW-1:0] request;
+    logic [31:0] data;
+    logic [31:0] last_data;
+    logic tdo_bit;
+    int issued;
+    int refused;
+    int rises;
+    phase_name = "bridge edges";
+    own_resp   = 1'b1;
+    load_ir(OpCtlAccess);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("status out of reset", cap, st(0, 0, 0, 0, 0, 0), 32'h0);
+    // A read left unanswered; the next scan's request is updated at the edge
+    // of its ACK.
+    data = $urandom;
+    own_rdata = data;
+    issued = u_ref.issued_count;
+    refused = u_ref.refused_count;
+    rises = cyc_rises;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h40, 32'h0, cap);
+    own_ack_at_update = 1'b1;
+    ctl_scan(1'b1, 1'b1, 4'hF, 8'h44, 32'h1234_5678, cap);
+    own_ack_at_update = 1'b0;
+    ctl_expect("status before the request at the ending edge", cap, st(0, 0, 0, 0, 1, 0), 32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("a request updated at the edge that ends the transfer before it", cap, st(
+               1, 1, 0, 0, 0, 1), data);
+    if (u_ref.issued_count - issued != 1 || u_ref.refused_count - refused != 1 ||
+        cyc_rises - rises != 1)
+      error($sformatf(
+            "request at the ending edge: %0d issued, %0d refused (model), %0d cycles on the bus, expected 1, 1, 1",
+            u_ref.issued_count - issued,
+            u_ref.refused_count - refused,
+            cyc_rises - rises
+            ));
+    // A capture at the edge that ends a read: the status before that edge.
+    data = $urandom;
+    own_rdata = data;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h48, 32'h0, cap);
+    own_ack_at_capture = 1'b1;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    own_ack_at_capture = 1'b0;
+    ctl_expect("capture at the edge that ends the transfer", cap, st(0, 0, 0, 0, 1, 0), 32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("status after a transfer ended at a capture edge", cap, st(1, 1, 0, 0, 0, 0), data);
+    // STALL for the whole limit.
+    own_stall_force = 1'b1;
+    cyc_clocks = 0;
+    stb_clocks = 0;
+    ctl_scan(1'b1, 1'b1, 4'hF, 8'h4C, $urandom, cap);
+    u_drv.idle_clocks(300);
+    own_stall_force = 1'b0;
+    if (cyc_clocks != 256 || stb_clocks != 256)
+      error($sformatf(
+            "a request stalled for the whole limit: CYC high %0d clocks, STB %0d, expected 256 and 256",
+            cyc_clocks,
+            stb_clocks
+            ));
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("timeout of a request stalled throughout", cap, st(1, 0, 0, 1, 0, 0), 32'h0);
+    // ACK while the request is still stalled ends the transfer.
+    data = $urandom;
+    own_rdata = data;
+    own_stall_force = 1'b1;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h50, 32'h0, cap);
+    u_drv.idle_clocks(10);
+    if (ctl_cyc !== 1'b1 || ctl_stb !== 1'b1) error("no stalled request before the ACK");
+    @(negedge clk);
+    own_ack_force = 1'b1;
+    @(negedge clk);
+    own_ack_force   = 1'b0;
+    own_stall_force = 1'b0;
+    @(negedge clk);
+    if (ctl_cyc !== 1'b0 || ctl_stb !== 1'b0) error("CYC or STB high after an ACK while stalled");
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("ACK while stalled", cap, st(1, 1, 0, 0, 0, 0), data);
+    // ACK held high from before the issue: ignored with CYC low, taken at
+    // the first edge after the issue.
+    last_data = data;
+    data = $urandom;
+    own_rdata = data;
+    @(negedge clk);
+    own_ack_force = 1'b1;
+    cyc_clocks = 0;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h54, 32'h0, cap);
+    ctl_expect("status with ACK held high and CYC low", cap, st(1, 1, 0, 0, 0, 0), last_data);
+    @(negedge clk);
+    own_ack_force = 1'b0;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("read issued into a held ACK", cap, st(1, 1, 0, 0, 0, 0), data);
+    if (cyc_clocks != 1)
+      error($sformatf("read issued into a held ACK: CYC high %0d clocks, expected 1", cyc_clocks));
+    // TRST_N falls with the TCK pin in Update-DR: the reset condition covers
+    // the falling step, so nothing issues and the bridge keeps its status.
+    own_ack_at_request = 1'b1;
+    issued = u_ref.issued_count;
+    rises = cyc_rises;
+    request = {32'hFEED_0058, 8'h58, 4'hF, 1'b1, 1'b1};
+    u_drv.tck_cycle(1'b1, 1'b0, tdo_bit);  // Run-Test/Idle -> Select-DR-Scan
+    u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);  // -> Capture-DR
+    u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);  // -> Shift-DR: capture
+    for (int bit_index = 0; bit_index < CtlDrW; bit_index++)
+      u_drv.tck_cycle((bit_index == CtlDrW - 1) ? 1'b1 : 1'b0, request[bit_index], tdo_bit);
+    u_drv.tck_cycle(1'b1, 1'b0, tdo_bit);  // Exit1-DR -> Update-DR
+    fork
+      begin
+        @(negedge tck);
+        u_drv.trst_n_o = 1'b0;
+      end
+    join_none
+    u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);  // the falling edge in Update-DR
+    u_drv.state = TAP_TEST_LOGIC_RESET;
+    u_drv.idle_clocks(3);
+    u_drv.trst_n_o = 1'b1;
+    u_drv.idle_clocks(40);
+    if (u_ref.issued_count != issued || cyc_rises != rises)
+      error("a request issued at a falling step under TRST_N");
+    if (wsc.wrstn !== 1'b0) error("not in Test-Logic-Reset after TRST_N in Update-DR");
+    load_ir(OpCtlAccess);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("status after TRST_N in Update-DR", cap, st(1, 1, 0, 0, 0, 0), data);
+    own_ack_at_request = 1'b0;
+    own_resp = 1'b0;
+    u_drv.goto_state(TAP_RUN_TEST_IDLE);
+  endtask
+
+  // TDO taken just before the rising TCK edge, as the next device of a board
+  // chain or a probe that samples at the rising edge takes it: the chapter
+  // gives such a receiver a low phase of at least 4 clocks (TCK at clk / 6
+  // with 2 clocks high). Every register's length and capture value, the
+  // wrapper chain and the pad register, and a bridge write and read.
+  task automatic phase_rise_strobe();
+    logic [CtlDrW-1:0] cap;
+    logic [31:0] data;
+    u_drv.strobe_at_rise = 1'b1;
+    u_drv.low_fixed = 4;
+    u_drv.high_fixed = 2;
+    phase_name = "TDO at the rising edge";
+    check_idcode("rst_n, TDO taken at the rising edge");
+    phase_opcodes();
+    phase_name = "TDO at the rising edge";
+    wsc_scans();
+    pad_scans();
+    u_slave.allow_write = 1'b1;
+    load_ir(OpCtlAccess);
+    data = $urandom;
+    ctl_scan(1'b1, 1'b1, 4'hF, 8'h2C, data, cap);
+    ctl_expect("status out of reset, TDO at the rising edge", cap, st(0, 0, 0, 0, 0, 0), 32'h0);
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h2C, 32'h0, cap);
+    ctl_expect("write, TDO at the rising edge", cap, st(1, 1, 0, 0, 0, 0), 32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("read, TDO at the rising edge", cap, st(1, 1, 0, 0, 0, 0), data);
+    u_drv.reset_by_tms();
+    check_idcode("five TMS-high TCKs, TDO taken at the rising edge");
+    u_drv.strobe_at_rise = 1'b0;
+    u_drv.low_fixed = 0;
+    u_drv.high_fixed = 0;
+  endtask
+
+  // TCK beyond the limit with the model compared at every clock: the
+  // chapter's edges are defined per clk edge at any TCK rate, so phases of one
+  // clock, and of one or two, give exactly the model's steps, registers,
+  // enables, TDO (an external chain's tail as it stands at the falling step)
+  // and bridge transfers. First a bridge write and read at phases of one
+  // clock and of one or two, checked at the limit (status, read data, the
+  // slave's memory); then random TMS and TDI, so that random opcodes occur,
+  // and an occasional TRST_N.
+  task automatic phase_beyond_model(input int tcks);
+    logic tdo_bit;
+    logic [CtlDrW-1:0] cap;
+    logic [31:0] data;
+    logic [7:0] adr;
+    int issued;
+    phase_name = "TCK beyond the limit, model compared";
+    u_slave.allow_write = 1'b1;
+    u_slave.latency_min = 1;
+    u_slave.latency_max = 20;
+    u_slave.stall_pct = 20;
+    issued = u_ref.issued_count;
+    for (int pass = 0; pass < 2; pass++) begin
+      adr  = 8'(8'h20 + 4 * pass);
+      data = $urandom;
+      set_phases(1, pass + 1);
+      // TDO comes late beyond the limit: no check of the IR capture here.
+      u_drv.scan_ir(IR_W, MaxBits'(OpCtlAccess));
+      ctl_scan(1'b1, 1'b1, 4'hF, adr, data, cap);
+      u_drv.idle_clocks(40);
+      ctl_scan(1'b1, 1'b0, 4'hF, adr, 32'h0, cap);
+      u_drv.idle_clocks(40);
+      set_phases(2, 2);
+      ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+      ctl_expect($sformatf("read after a write, both at TCK phases of 1 to %0d clocks", pass + 1),
+                 cap, st(1, 1, 0, 0, 0, 0), data);
+      if (u_slave.read_word(32'(adr)) !== data)
+        error($sformatf("a write at TCK phases of 1 to %0d clocks did not reach the slave", pass + 1
+              ));
+    end
+    if (u_ref.issued_count - issued != 4)
+      error($sformatf(
+            "%0d transfers issued beyond the limit, expected 4", u_ref.issued_count - issued));
+    for (int pass = 0; pass < 3; pass++) begin
+      set_phases(1, pass + 1);
+      for (int i = 0; i < tcks; i++) begin
+        if ($urandom_range(299, 0) == 0) u_drv.pulse_trst(int'($urandom_range(4, 2)));
+        u_drv.tck_cycle(($urandom_range(99, 0) < 30) ? 1'b1 : 1'b0, 1'($urandom), tdo_bit);
+      end
+    end
+    set_phases(2, 2);
+    u_slave.latency_max = 1;
+    u_slave.stall_pct   = 0;
+    u_drv.reset_by_tms();
+    u_drv.idle_clocks(300);
+    check_idcode("TCK beyond the limit with the model compared");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
     int seed;
     string rundir;
+    string mode;
     rst_n = 1'b1;
     chain_q = '0;
     chain_wir_upd = '0;
@@ -1066,6 +1421,7 @@ module tb_tap
     pad_upd = '0;
     pad_cap = PAD_BITS'(32'h0000_02D3);
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("mode=%s", mode)) mode = "standard";
     if (!$value$plusargs("rundir=%s", rundir)) begin
       $display("TEST FAILED: no +rundir=<folder> given");
       $fatal(1, "no rundir");
@@ -1080,18 +1436,33 @@ module tb_tap
     // Update-DR under IDCODE, from Update-IR to Run-Test/Idle or back).
     u_ref.state_check_en = 1'b1;
     repeat (4) @(posedge clk);
-    phase_reset_routes();
-    phase_opcodes();
-    phase_tour(rundir, 2, 2);
-    phase_tour(rundir, 2, 5);
-    phase_wsc();
-    phase_pad();
-    phase_bridge();
-    phase_mid_shift_resets();
-    pin_reset(1'b1);
-    check_idcode("rst_n with TCK high at the release");
-    phase_random(3000);
-    phase_beyond_limit();
+    step_check = 1'b1;
+    if (mode == "standard" || mode == "pin_window") begin
+      // With pin_window, TMS and TDI are valid only in the chapter's window,
+      // from each rising TCK edge to one clk period after it, throughout.
+      u_drv.hold_noise  = (mode == "pin_window");
+      u_drv.setup_noise = (mode == "pin_window");
+      phase_reset_routes();
+      phase_opcodes();
+      phase_tour(rundir, 2, 2);
+      phase_tour(rundir, 2, 5);
+      phase_wsc();
+      phase_pad();
+      phase_bridge();
+      phase_mid_shift_resets();
+      pin_reset(1'b1);
+      check_idcode("rst_n with TCK high at the release");
+      phase_random(3000);
+      phase_beyond_limit();
+    end else if (mode == "bridge_edges") begin
+      phase_bridge_edges();
+    end else if (mode == "beyond_model") begin
+      phase_beyond_model(800);
+    end else if (mode == "rise_strobe") begin
+      phase_rise_strobe();
+    end else begin
+      error({"unknown +mode=", mode});
+    end
     u_drv.idle_clocks(10);
     if (u_ref.mismatches != 0) error($sformatf("%0d mismatches with the model", u_ref.mismatches));
     $display("INFO: %0d clocks, %0d TCK cycles, %0d transfers issued, %0d refused, %0d timed out",
