@@ -520,6 +520,43 @@ mode to NORMAL and the update stages to their safe values. WRSTN low returns
 the WIR to NORMAL synchronously by the step rule (previous section) and loads
 the update stages with their safe values at its edge.
 
+The parallel bypass register is a data register like WBY: only a WPC shift
+in BYPASS writes it, ``rst_n`` clears it, and neither WRSTN nor a change of
+instruction touches it.
+
+.. list-table:: Parallel bypass register
+   :header-rows: 1
+   :widths: 40 22 38
+
+   * - event
+     - register
+     - ``wpo_o``
+   * - WPC shift in a clock with BYPASS in force (also with ``wrstn`` low,
+       and in the UpdateWR clock that leaves BYPASS)
+     - takes ``wpi_i``
+     - the register
+   * - ``rst_n`` low
+     - 0, at once
+     - 0 (NORMAL)
+   * - WRSTN low, one clock or more
+     - not cleared
+     - 0 from the first WRSTN edge (NORMAL)
+   * - another instruction, with any strobe in it or in an intermediate
+       clock
+     - held
+     - that instruction's
+   * - UpdateWR to BYPASS or an undefined opcode (one edge from any
+       instruction)
+     - as the old instruction leaves it (strobes in the UpdateWR clock act
+       under the old one)
+     - the register from the UpdateWR edge
+
+So in the clocks of BYPASS before its first WPC shift ``wpo_o`` shows the
+``wpi_i`` of the last WPC shift of an earlier BYPASS, across WRSTN and other
+instructions, or 0 if none came since ``rst_n``. The first shift slot of a
+BYPASS run samples that value (the sample is the register before the
+shift): software masks the first shift beat unless it knows the register.
+
 The TAM
 =======
 
@@ -954,10 +991,12 @@ with no failing compare takes exactly the normal run time. The fetch stops as
 for a software abort: the sequencer's fetch stop pulse is registered at S,
 so CYC is high at most in the clock ending at S + 1 and low from the clock
 ending at S + 2 on, no request is accepted after S + 1, the FIFO is emptied
-and later ACK and ERR are ignored; an ERR sampled at S, or a timeout
-expiring in the clock ending at S, still sets its error bit and FAIL_ADDR,
-while an ERR sampled at S + 1 (CYC may still be high) comes after the stop
-and is ignored like a later ACK: no error bit, FAIL_ADDR stays 0. A stop is
+and later ACK and ERR are ignored; an ERR sampled at S, or a timeout whose
+count reaches FETCH_TIMEOUT in the clock ending at S, still sets its error
+bit and FAIL_ADDR, while an ERR sampled at S + 1, or a timeout whose count
+reaches FETCH_TIMEOUT in the clock ending at S + 1 or later (CYC may still
+be high at S + 1), comes after the stop and is ignored like a later ACK: no
+error bit, FAIL_ADDR stays 0. A stop is
 neither an abort nor an error: STATUS.STOPPED reads 1, ABORTED 0, ABORT_CAUSE
 0; RUN_END, IRQ_STATUS.DONE, RUN_CYCLES, STALL_CYCLES and the control-slave
 stall after the end edge behave as for a normal end.

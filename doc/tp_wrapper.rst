@@ -11,7 +11,8 @@ stage, opcode register and the four functional select flops (tile-output
 pair, core-input pair) moved one step a clock toward the opcode register's
 instruction by the specification's step rule, with the mode ``transit`` while
 a pair is short of its target; WBY, the WBR shift and update stages placed by
-the specification's rule, the parallel bypass register, and the strobe table
+the specification's rule, the parallel bypass register (0 after ``rst_n``,
+kept through WRSTN and other instructions), and the strobe table
 of the instruction in force (WBR ports merged in EXTEST, nothing moving in an
 intermediate clock, WPC strobes acting under WRSTN with the update stages
 going safe). The expected tile outputs and core inputs are computed from the
@@ -125,6 +126,20 @@ themselves.
      - 1,200 clocks of random WSC vectors (``select_wir`` included, WRSTN low
        one clock in ten) with random WPC vectors: random opcodes and mode
        changes, every strobe combination also in intermediate clocks
+   * - bypass_hold_*
+     - the specification's bypass register table, tracked by the phase
+       itself and checked against WPO after every edge (the register in
+       BYPASS, 0 in NORMAL, ISOLATE and an intermediate clock), beside the
+       lockstep check: ``rst_n`` in operation (in BYPASS and in INTEST, WPC
+       strobes at its assertion) gives 0 in BYPASS before the first shift;
+       WRSTN low one clock and two, with and without a WPC shift in its
+       clocks (acting in the first, under BYPASS, and not in the second),
+       keeps the register, and BYPASS shows it again; BYPASS to NORMAL,
+       INTEST, EXTEST, ISOLATE, 0xF and a random undefined opcode and back,
+       with random strobes there, a WPC shift in each UpdateWR clock (acting
+       only where BYPASS is the old instruction), WRSTN in the other
+       instruction and an INTEST to EXTEST change on the way. Every value
+       written differs from 0 and from the one before
 
 .. list-table:: Tests (``tests/unit_wrapper.tests``, Verilator with the bound
    checkers, and Icarus)
@@ -163,7 +178,10 @@ Cover points (each must be hit, else the test fails): every WPC strobe
 instructions, same to same included; a clock with two or more WSC strobes;
 WRSTN with another WSC strobe; WRSTN and ``rst_n`` in a serial and in a
 parallel shift; an ignored WPC strobe; a checked INTEST capture, EXTEST serial
-unload, EXTEST parallel unload and bypass run; every ordered pair of the six
+unload, EXTEST parallel unload and bypass run; the bypass register kept
+through WRSTN low one clock and two, a WPC shift in a WRSTN clock, the
+register cleared by ``rst_n`` in operation, and the register kept through
+each of the five instructions; every ordered pair of the six
 opcodes of the pair phase in each of the six variants; a change to or from a
 random undefined opcode; in each of the five instructions every one of the 64
 WPC and data-register WSC vectors with WRSTN high and every one of the 8 WPC

@@ -382,8 +382,9 @@ module tb_wrapper
     m_ic = 1'b0;
     m_wby = 1'b0;
     m_wby_k = 1'b0;
+    // the specification clears the parallel bypass register on rst_n only
     m_bypass = '0;
-    m_bypass_k = '0;
+    m_bypass_k = '1;
     m_cell = '0;
     m_cell_k = '0;
     m_upd = safe_upd;
@@ -1718,6 +1719,198 @@ module tb_wrapper
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Parallel bypass register across resets and instruction changes, from the
+  // specification's bypass register table: only a WPC shift in a clock with
+  // BYPASS in force writes it, rst_n clears it, WRSTN and other instructions
+  // leave it alone. The phase tracks the register itself and checks WPO after
+  // every edge (the register in BYPASS, 0 in NORMAL, ISOLATE and an
+  // intermediate clock), beside the lockstep model's check at every falling
+  // edge.
+  // ---------------------------------------------------------------------------
+  logic [TAM_W-1:0] hold_expected;
+  int unsigned cov_hold_wrstn[2];  // register kept through WRSTN low one clock, two clocks
+  int unsigned cov_hold_wrstn_shift;  // WPC shift in a WRSTN clock of BYPASS
+  int unsigned cov_hold_rst;  // register read 0 in BYPASS after rst_n in operation
+  int unsigned cov_hold_trip[N_MODES];  // kept through BYPASS -> instruction -> BYPASS
+
+  task automatic hold_check(input string what);
+    if (m_mode == MD_BYPASS && wrp_wpo !== hold_expected)
+      fail($sformatf("%s: WPO %h in BYPASS, bypass register %h", what, wrp_wpo, hold_expected));
+    if ((m_mode == MD_NORMAL || m_mode == MD_ISOLATE || m_mode == MD_TRANSIT) && wrp_wpo !== '0)
+      fail($sformatf("%s: WPO %h in %s, expected 0", what, wrp_wpo, mode_name(m_mode)));
+    if (m_bypass_k != '1 || m_bypass != hold_expected)
+      fail($sformatf(
+           "testbench: lockstep model's bypass register %h, table %h", m_bypass, hold_expected));
+  endtask
+
+  // One clock; a WPC shift writes the register only under BYPASS in force in
+  // that clock (also with WRSTN low or UpdateWR in the same clock).
+  task automatic hold_clock_wsi(input wsc_t wsc, input logic wsi, input wpc_t wpc,
+                                input logic [TAM_W-1:0] wpi, input string what);
+    int mode;
+    mode = m_mode;
+    clock(wsc, wsi, wpc, wpi);
+    if (mode == MD_BYPASS && wpc.shift) hold_expected = wpi;
+    hold_check(what);
+  endtask
+
+  task automatic hold_clock(input wsc_t wsc, input wpc_t wpc, input logic [TAM_W-1:0] wpi,
+                            input string what);
+    hold_clock_wsi(wsc, rbit(), wpc, wpi, what);
+  endtask
+
+  // A value the checks tell from the cleared register and from the last one.
+  function automatic logic [TAM_W-1:0] hold_value(input logic [TAM_W-1:0] avoid);
+    logic [TAM_W-1:0] value;
+    value = TAM_W'(rnd());
+    while (value == '0 || (TAM_W > 1 && value == avoid)) value = TAM_W'(rnd());
+    return value;
+  endfunction
+
+  // Clocks in which the register must hold: no WPC shift in BYPASS, any WPC
+  // strobe elsewhere, WPI the complement of the register.
+  task automatic hold_wait(input int clocks, input string what);
+    wpc_t wpc;
+    for (int i = 0; i < clocks; i++) begin
+      wpc = wpc_t'(3'(rnd()));
+      if (m_mode == MD_BYPASS) wpc.shift = 1'b0;
+      hold_clock(WSC_IDLE, wpc, ~hold_expected, what);
+    end
+  endtask
+
+  // Random WPC and data-register WSC strobes with random WPI.
+  task automatic hold_traffic(input int clocks, input string what);
+    for (int i = 0; i < clocks; i++)
+      hold_clock(mk_wsc(0, rbit(), rbit(), rbit(), 1), wpc_t'(3'(rnd())), TAM_W'(rnd()), what);
+  endtask
+
+  // Shift and update an opcode with the given WPC strobes in the UpdateWR
+  // clock; any strobes in an intermediate clock that follows.
+  task automatic hold_load(input logic [3:0] opcode, input wpc_t wpc_at_update,
+                           input logic [TAM_W-1:0] wpi_at_update, input string what);
+    wpc_t wpc;
+    for (int i = 0; i < 4; i++) begin
+      wpc = wpc_t'(3'(rnd()));
+      wpc.shift = 1'b0;
+      hold_clock_wsi(mk_wsc(1, 1, 0, 0, 1), opcode[i], wpc, ~hold_expected, what);
+    end
+    hold_clock(mk_wsc(1, 0, 0, 1, 1), wpc_at_update, wpi_at_update, what);
+    if (m_mode == MD_TRANSIT) hold_clock(WSC_IDLE, wpc_t'(3'(rnd())), TAM_W'(rnd()), what);
+  endtask
+
+  // A WPC shift of a new value in BYPASS, with any capture and update.
+  task automatic hold_fill(input string what);
+    hold_clock(WSC_IDLE, mk_wpc(1, rbit(), rbit()), hold_value(hold_expected), what);
+  endtask
+
+  task automatic hold_wrstn(input int clocks, input logic with_shift, input string what);
+    wsc_t wsc;
+    wpc_t wpc;
+    logic [TAM_W-1:0] wpi;
+    for (int i = 0; i < clocks; i++) begin
+      wsc = wsc_t'(5'(rnd()));
+      wsc.wrstn = 1'b0;
+      wpc = wpc_t'(3'(rnd()));
+      wpc.shift = with_shift;
+      // a shift acts in the first clock (BYPASS) and not in the second
+      // (NORMAL); with one lane the only new value is the complement
+      wpi = hold_value(hold_expected);
+      if (!with_shift || wpi == hold_expected) wpi = ~hold_expected;
+      hold_clock(wsc, wpc, wpi, what);
+    end
+    if (m_mode != MD_NORMAL) fail($sformatf("%s: model not NORMAL after WRSTN", what));
+  endtask
+
+  task automatic test_bypass_hold();
+    logic [3:0] bypass_op;
+    logic [3:0] others[6];
+    logic [TAM_W-1:0] value_before;
+    string what;
+    bypass_op = 4'(4 + rnd_below(11));
+    others[0] = OP_NORMAL;
+    others[1] = OP_INTEST;
+    others[2] = OP_EXTEST;
+    others[3] = OP_ISOLATE;
+    others[4] = bypass_op;
+    others[5] = OP_BYPASS;
+    // rst_n in operation, in BYPASS and in INTEST, with WPC strobes at its
+    // assertion: 0 in BYPASS before the first shift
+    phase = "bypass_hold_rst";
+    what = "rst_n";
+    pin_reset(1);
+    hold_expected = '0;
+    hold_check(what);
+    hold_load(OP_BYPASS, mk_wpc(1, 0, 0), ~hold_expected, what);
+    hold_wait(2, what);
+    for (int round = 0; round < 2; round++) begin
+      what = "rst_n in BYPASS";
+      hold_fill(what);
+      hold_wait(2, what);
+      if (round == 1) begin
+        // rst_n while another instruction is in force
+        what = "rst_n in INTEST after BYPASS";
+        hold_load(OP_INTEST, WPC_NONE, ~hold_expected, what);
+        hold_traffic(6, what);
+      end
+      tb_wpc = mk_wpc(1, rbit(), rbit());
+      tb_wpi = hold_value(hold_expected);
+      pin_reset(1 + round);
+      hold_expected = '0;
+      hold_check(what);
+      hold_load(bypass_op, WPC_NONE, ~hold_expected, what);
+      hold_wait(4, what);
+      cov_hold_rst++;
+    end
+    // WRSTN low one clock and two, with and without a WPC shift in its
+    // clocks, NORMAL and its strobes in between, then BYPASS again with a WPC
+    // shift in the UpdateWR clock (acting under NORMAL: none)
+    for (int clocks = 1; clocks <= 2; clocks++) begin
+      for (int with_shift = 0; with_shift < 2; with_shift++) begin
+        phase = $sformatf("bypass_hold_wrstn_%0d_%0d", clocks, with_shift);
+        what  = $sformatf("WRSTN low %0d clock(s), WPC shift %0d", clocks, with_shift);
+        hold_fill(what);
+        hold_wait(rnd_below(3), what);
+        value_before = hold_expected;
+        hold_wrstn(clocks, 1'(with_shift), what);
+        if (with_shift != 0) begin
+          if (hold_expected == value_before) fail("testbench: no new value from the WRSTN clock");
+          cov_hold_wrstn_shift++;
+        end
+        hold_wait(2 + rnd_below(3), what);
+        hold_load(rbit() ? OP_BYPASS : bypass_op, mk_wpc(1, rbit(), rbit()), ~hold_expected, what);
+        hold_wait(4, what);
+        cov_hold_wrstn[clocks-1]++;
+      end
+    end
+    // BYPASS -> another instruction -> BYPASS: a WPC shift in the UpdateWR
+    // clock that leaves BYPASS acts under BYPASS, strobes in the other
+    // instruction and in the UpdateWR clock back do not reach the register
+    // (0xF and an undefined opcode stay BYPASS, so there its shifts do). The
+    // second pass adds WRSTN in the other instruction, the third an INTEST ->
+    // EXTEST change (an intermediate clock) on the way.
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int n = 0; n < 6; n++) begin
+        phase = $sformatf("bypass_hold_trip_%h_%0d", others[n], pass);
+        what  = $sformatf("BYPASS -> %h -> BYPASS, pass %0d", others[n], pass);
+        if (m_mode != MD_BYPASS) hold_load(OP_BYPASS, WPC_NONE, ~hold_expected, what);
+        hold_fill(what);
+        hold_load(others[n], mk_wpc(1, rbit(), rbit()), hold_value(hold_expected), what);
+        hold_traffic(8 + rnd_below(8), what);
+        if (pass == 1) hold_wrstn(1 + rnd_below(2), rbit(), what);
+        if (pass == 2 && others[n] == OP_INTEST) begin
+          hold_load(OP_EXTEST, wpc_t'(3'(rnd())), TAM_W'(rnd()), what);
+          hold_traffic(6, what);
+        end
+        hold_load(bypass_op, mk_wpc(1, rbit(), rbit()), ~hold_expected, what);
+        hold_wait(4, what);
+        cov_hold_trip[mode_of(others[n])]++;
+      end
+    end
+    phase = "bypass_hold_end";
+    idle(3);
+  endtask
+
   // The specification's worked example: 2 input and 3 output cells, TAM_W 4.
   task automatic check_worked_example();
     if (TAM_W == 4 && N_IN == 2 && N_OUT == 3) begin
@@ -1752,6 +1945,12 @@ module tb_wrapper
     if (cov_extest_serial_checked == 0) fail("cover: no EXTEST serial check");
     if (cov_extest_parallel_checked == 0) fail("cover: no EXTEST parallel check");
     if (cov_bypass_checked == 0) fail("cover: no bypass register check");
+    if (cov_hold_wrstn[0] == 0 || cov_hold_wrstn[1] == 0 || cov_hold_wrstn_shift == 0 ||
+        cov_hold_rst == 0)
+      fail("cover: bypass register across WRSTN or rst_n not checked");
+    for (int m = 0; m < N_MODES; m++)
+      if (cov_hold_trip[m] == 0)
+        fail($sformatf("cover: bypass register through %s not checked", mode_name(m)));
     for (int from = 0; from < N_PAIR_OPS; from ++)
       for (int to = 0; to < N_PAIR_OPS; to++)
         for (int v = 0; v < N_VARIANTS; v++)
@@ -1779,6 +1978,11 @@ module tb_wrapper
         "COVER: transit clocks=%0d strobes=%0d second_update=%0d wrstn=%0d capture=%0d rst=%0d pairs_rand=%0d",
         cov_transit_clock, cov_transit_strobe, cov_transit_update, cov_transit_wrstn,
         cov_transit_capture, cov_transit_rst, cov_pair_rand);
+    $display(
+        "COVER: bypass register kept through WRSTN 1 clock=%0d 2 clocks=%0d, WPC shift in WRSTN=%0d, cleared by rst_n=%0d, kept through NORMAL=%0d INTEST=%0d EXTEST=%0d ISOLATE=%0d BYPASS=%0d",
+        cov_hold_wrstn[0], cov_hold_wrstn[1], cov_hold_wrstn_shift, cov_hold_rst,
+        cov_hold_trip[MD_NORMAL], cov_hold_trip[MD_INTEST], cov_hold_trip[MD_EXTEST],
+        cov_hold_trip[MD_ISOLATE], cov_hold_trip[MD_BYPASS]);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1826,6 +2030,7 @@ module tb_wrapper
     test_mode_pairs();
     test_strobe_priority();
     test_strobe_random();
+    test_bypass_hold();
     phase = "covers";
     check_covers();
     if (err_count != 0) $fatal(1, "%0d errors", err_count);
