@@ -59,7 +59,10 @@ Testbenches
 ``tb/prpg/tb_prpg.sv`` (unit): the PRPG, ``tb/common/wb_host.sv`` and an
 engine-side driver of ``eng_wpi_i``, ``eng_wpc_i`` and ``eng_busy_i``
 (quiet, WPI only, one random strobe, any strobes at a density, plus strobes
-and ``eng_busy_i`` timed to a clock relative to an access). A monitor at
+and ``eng_busy_i`` timed to a clock relative to an access). For one clock
+the bench can drive the control slave's pins itself (CYC without STB, STB
+without CYC), and it can drop ``rst_n`` at a planned edge while the host is
+in an access (a START whose ACK the reset swallows). A monitor at
 every falling edge detects E0 at the control slave's pins and checks:
 in the clocks after issue edges E0 + 2 to E0 + 1 + slots, ``wpc_o`` and
 ``wpi_o`` equal to the model's slot; in every other clock, the engine's TAM
@@ -184,14 +187,37 @@ Tests
      - 64 tiles, ``TAM_W`` 8, ``CHAIN_LEN`` 64, ``TAM_LATENCY`` 2 (a return
        flop)
      - the same at the largest chip
+   * - ``prpg_edges``, ``prpg_edges_n40_w5``
+     - (16, 8, W 32), (40, 5, W 24)
+     - a START at a run's end edge (START_BUSY, the run completes) and one
+       in the clock after it (the next run, back to back), after a completed
+       and after an aborted run: every slot of both runs, STATUS at the new
+       E0 + 1 (RUN_END and ABORTED cleared), RUN_CYCLES, LFSR, DONE of the
+       first run kept; ``irq_o`` at its exact edge for DONE (the end edge)
+       and ERROR (a colliding issue edge); W1C of IRQ_STATUS.DONE without
+       and with byte 0; W1C of one error bit of two, of a bit not set and
+       of bits above the field; byte enables of IRQ_EN, SEED (no byte at
+       all: kept, no ZERO_SEED; each upper byte), PAT_COUNT, SHIFT_BEATS,
+       TILE_MASK0 byte 3 and TILE_MASK1 bytes 0 and 1 (tiles 32 to 39 at 40
+       tiles, bits above ``N_TILES`` dropped); CTRL with START and every
+       bit but ABORT; requests with CYC and no STB or STB and no CYC (W1C,
+       SEED, PAT_COUNT, START, unmapped reads): no ACK, no ERR, nothing
+       changed; START refused by an engine strobe with PAT_COUNT 0
+       (START_ENGINE only); ``rst_n`` 3 ns after the START's accept edge
+       (its ACK lost), after the latch edge and after the first issue edge,
+       with ``irq_o`` high before, and 3 ns after an ABORT's accept edge
+       (the reset wins): strobes, ``irq_o`` and every register cleared, the
+       next run correct; a run on a random mask of both TILE_MASK words
 
 Not covered
 -----------
 
 - RUN_CYCLES saturation at 2^32 - 1 (no run is that long in simulation).
-- A reset in the start-pulse clock or at E0 itself, and an abort with
-  ``rst_n`` in the same clock.
-- ``irq_o`` is checked as a level after an event, not at its exact edge.
+- ``irq_o`` is checked at its exact edge for DONE at a completed run's end
+  and for ERROR at a collision only; elsewhere as a level after the event.
+- The elaboration checks of the parameter ranges (a build that must fail
+  is not a test of the runner); they were run by hand on both simulators
+  and slang.
 - An engine START while the PRPG runs (the chapter leaves it to the
   integrator); at chip level ``eng_busy_i`` comes from the bench, not from
   an engine pin.

@@ -475,7 +475,10 @@ def wpi_history(slots):
 # Unit testbench commands (tb/prpg/tb_prpg.sv decodes the same numbers).
 (U_END, U_CONFIG, U_WR, U_RD, U_WRERR, U_RDERR, U_WAIT, U_ENG, U_ARM,
  U_WAITEND, U_SYNC, U_ENGPULSE, U_ACCEPTCHK, U_RESET, U_IRQ, U_RUNTIME,
- U_PRINT, U_BQ, U_BGO, U_FIGURE, U_COLLCHK) = range(21)
+ U_PRINT, U_BQ, U_BGO, U_FIGURE, U_COLLCHK, U_RESETAT, U_WRLOST, U_IRQAT,
+ U_RAWBUS) = range(25)
+# U_RAWBUS request bits: WE, CYC, STB.
+RAW_WE, RAW_CYC, RAW_STB = 1, 2, 4
 # U_ENG modes: engine-side traffic driven by the bench every clock.
 ENG_QUIET, ENG_WPI, ENG_SINGLE, ENG_ANY = 0, 1, 2, 3
 # U_SYNC references; an access after a START's own access can be accepted
@@ -652,7 +655,10 @@ class UnitBench:
 
     # ------------------------------------------------------------ registers
     def wr(self, name, data, sel=0xF, note=""):
-        self.sc.add(U_WR, REG[name], data, sel, note=note or f"write {name}")
+        # The bench reads byte enables 0 as 0xF unless a3 says they are
+        # literal: a write with no byte enabled.
+        self.sc.add(U_WR, REG[name], data, sel, 1 if sel == 0 else 0,
+                    note=note or f"write {name}")
         self.regs.write(name, data, sel)
 
     def rd(self, name, expected=None, mask=0xFFFFFFFF, note=""):
@@ -682,7 +688,10 @@ class UnitBench:
         self.wr("TILE_MASK1", mask >> 32)
 
     # ------------------------------------------------------------ runs
-    def arm(self, slots):
+    def arm(self, slots, skip=0):
+        """Expect these slots from the START write after `skip` other START
+        writes (refused ones); the bench takes them over at that START, so
+        they may be armed while another run is being checked."""
         base = len(self.trace)
         for wpi, tile, kind, beat_j in slots:
             self.trace.append(wpi | (tile << 8) | (kind << 14)
@@ -690,7 +699,7 @@ class UnitBench:
         if len(self.trace) > self.trace_words:
             sys.exit(f"trace of {len(self.trace)} slots exceeds "
                      f"{self.trace_words} words")
-        self.sc.add(U_ARM, base, len(slots),
+        self.sc.add(U_ARM, base, len(slots), skip,
                     note=f"expect {len(slots)} own slots from trace {base}")
 
     def run(self, seed, pat_count, shift_beats, mask, label="run",
@@ -1335,9 +1344,274 @@ def unit_limits(bench):
               label="PAT_COUNT 65535")
 
 
+def unit_edges(bench):
+    """The protocol's edges: a START at a run's end edge (refused) and one
+    in the next clock (a run back to back), after a completed and after an
+    aborted run, RUN_END and ABORTED cleared at the new START; irq_o at its
+    exact edge for DONE and for an error; write-one-to-clear of one error
+    bit of several; byte enables of IRQ_EN, IRQ_STATUS, SEED (none at all
+    too), SHIFT_BEATS and both TILE_MASK words; CTRL with START and junk in
+    the other bits; requests with CYC and no STB or STB and no CYC (no
+    effect, no termination); START refused by an engine strobe with a bad
+    configuration as well (START_ENGINE only); rst_n in the START's accept
+    clock, after the latch edge, after the first issue edge and in the
+    clock of an abort pulse."""
+    prpg = bench.prpg
+    n_tiles = prpg.n_tiles
+    width_mask = (1 << prpg.prpg_w) - 1
+    regs = bench.regs
+    bench.eng(ENG_WPI, 0, 0)
+    bench.clear()
+
+    # A START at the end edge is refused, one in the clock after it starts
+    # the next run: after a completed run, then after an aborted one.
+    for kind in ("completed", "aborted"):
+        label = ("back to back after a completed run" if kind == "completed"
+                 else "back to back after an aborted run")
+        bench.sc.add(U_PRINT, len(bench.sc.cmds), note=label)
+        seed, mask = bench.random_seed(), bench.random_mask()
+        pat_count, beats = 2, 3
+        bench.program(seed, pat_count, beats, mask)
+        issued = None
+        if kind == "aborted":
+            abort_rel = FIRST_ISSUE + 2 * n_tiles + 3
+            issued, aborted, _ = prpg.abort_issued(pat_count, beats, abort_rel)
+            if not aborted:
+                sys.exit("model: the abort point is outside the run")
+        slots, _ = prpg.slots(seed, pat_count, beats, mask, issued)
+        bench.arm(slots)
+        bench.wr("CTRL", CTRL_START, note=f"{label}: first run's START")
+        next_seed, next_mask = bench.random_seed(), bench.random_mask()
+        bench.program(next_seed, 1, 2, next_mask)
+        next_slots, next_end = prpg.slots(next_seed, 1, 2, next_mask)
+        bench.arm(next_slots, skip=1)
+        if kind == "completed":
+            bench.sc.add(U_SYNC, SYNC_RUN, FIRST_ISSUE + len(slots),
+                         note="next access accepted at the end edge")
+        else:
+            bench.sc.add(U_SYNC, SYNC_RUN, abort_rel,
+                         note=f"next access accepted at E0 + {abort_rel}")
+            bench.sc.add(U_BQ, 1, REG["CTRL"], CTRL_ABORT, 0,
+                         note="ABORT: the end edge is the clock after it")
+        bench.sc.add(U_BQ, 1, REG["CTRL"], CTRL_START, 0,
+                     note="START at the end edge: START_BUSY")
+        bench.sc.add(U_BQ, 1, REG["CTRL"], CTRL_START, 0,
+                     note="START in the clock after it: the next run's E0")
+        bench.sc.add(U_BQ, 0, REG["STATUS"], 0, ST_BUSY,
+                     note="STATUS at E0 + 1: RUN_END and ABORTED cleared")
+        bench.sc.add(U_BQ, 0, REG["RUN_CYCLES"], 0, 1, note="RUN_CYCLES at E0 + 2")
+        bench.sc.add(U_BQ, 0, REG["LFSR"], 0, 0, note="LFSR 0 while busy")
+        bench.sc.add(U_BQ, 0, REG["IRQ_STATUS"], 0, IRQ_DONE | IRQ_ERROR,
+                     note="DONE of the first run kept, ERROR from START_BUSY")
+        bench.sc.add(U_BQ, 0, REG["ERROR"], 0, ERR_START_BUSY)
+        bench.sc.add(U_BGO, 8 if kind == "aborted" else 7)
+        regs.error |= ERR_START_BUSY
+        bench.sc.add(U_WAITEND, 4 * len(next_slots) + 100)
+        bench.sc.add(U_RUNTIME, prpg.run_time(1, 2), 1 if kind == "completed" else 0, 1,
+                     note="the second run's time")
+        bench.end_run(prpg.run_time(1, 2), False, next_end)
+        bench.expected_txt.append(
+            f"{label}: first run slots={len(slots)}, second run seed=0x{next_seed:X} "
+            f"mask=0x{next_mask:X} end G=0x{next_end:X}")
+        bench.clear()
+
+    # irq_o at its exact edge: DONE at the end edge, ERROR at the issue
+    # edge whose clock had an engine strobe (COLLISION).
+    bench.wr("IRQ_EN", IRQ_DONE)
+    seed = bench.random_seed()
+    bench.program(seed, 1, 2, prpg.all_tiles)
+    slots, end_state = prpg.slots(seed, 1, 2, prpg.all_tiles)
+    bench.arm(slots)
+    bench.wr("CTRL", CTRL_START, note="START: irq_o on DONE")
+    bench.sc.add(U_IRQAT, FIRST_ISSUE + len(slots), 0, 1,
+                 note="irq_o rises after the end edge")
+    bench.sc.add(U_WAITEND, 4 * len(slots) + 100)
+    bench.sc.add(U_RUNTIME, prpg.run_time(1, 2), 0, 1)
+    bench.end_run(prpg.run_time(1, 2), False, end_state)
+    # IRQ_STATUS.DONE is cleared only by a write with byte 0 enabled.
+    bench.wr("IRQ_STATUS", IRQ_DONE, sel=0xE, note="W1C of DONE without byte 0")
+    bench.rd("IRQ_STATUS", note="DONE kept")
+    bench.sc.add(U_IRQ, 1)
+    bench.wr("IRQ_STATUS", IRQ_DONE, sel=0x1, note="W1C of DONE with byte 0 only")
+    bench.rd("IRQ_STATUS", note="DONE cleared")
+    bench.sc.add(U_IRQ, 0)
+    bench.wr("IRQ_EN", IRQ_ERROR)
+    seed = bench.random_seed()
+    bench.program(seed, 1, 2, prpg.all_tiles)
+    slots, end_state = prpg.slots(seed, 1, 2, prpg.all_tiles)
+    bench.arm(slots)
+    bench.sc.add(U_SYNC, SYNC_NEXT)
+    bench.sc.add(U_ENGPULSE, FIRST_ISSUE + 5, n_tiles - 1, WPC_SHIFT, 0,
+                 note="engine strobe in the clock ending at issue edge I0 + 5")
+    bench.wr("CTRL", CTRL_START, note="START: irq_o on ERROR")
+    bench.sc.add(U_ACCEPTCHK)
+    bench.sc.add(U_IRQAT, FIRST_ISSUE + 5, 0, 1,
+                 note="irq_o rises after the colliding issue edge")
+    bench.sc.add(U_WAITEND, 4 * len(slots) + 100)
+    bench.sc.add(U_RUNTIME, prpg.run_time(1, 2), 0, 1)
+    regs.error |= ERR_COLLISION
+    bench.end_run(prpg.run_time(1, 2), False, end_state)
+    bench.clear()
+    bench.wr("IRQ_EN", 0)
+
+    # Write-one-to-clear of one error bit of two; of a bit not set with the
+    # bits above the field.
+    bench.wr("TILE_MASK0", 0)
+    bench.wr("TILE_MASK1", 0)
+    bench.wr("PAT_COUNT", 1)
+    bench.wr("SHIFT_BEATS", 1)
+    bench.refused_start(note="START with an empty mask: EMPTY_MASK")
+    bench.wr("SEED", 0, note="zero seed: ZERO_SEED")
+    bench.rd("ERROR", note="EMPTY_MASK and ZERO_SEED")
+    bench.wr("ERROR", ERR_EMPTY_MASK, note="W1C of EMPTY_MASK only")
+    bench.rd("ERROR", note="ZERO_SEED kept")
+    bench.wr("ERROR", 0xFFFFFF00 | ERR_START_BUSY,
+             note="W1C of a bit not set and of the bits above the field")
+    bench.rd("ERROR", note="ZERO_SEED kept")
+    bench.rd("IRQ_STATUS")
+    # Requests without CYC or without STB: no effect, no termination; a
+    # START among them would run (the configuration is legal).
+    bench.program(bench.random_seed(), 1, 1, prpg.all_tiles)
+    for bits, name, data, what in (
+            (RAW_WE | RAW_CYC, "ERROR", ERR_ALL, "W1C of every error, CYC without STB"),
+            (RAW_WE | RAW_STB, "ERROR", ERR_ALL, "W1C of every error, STB without CYC"),
+            (RAW_WE | RAW_STB, "SEED", 0x5A5A5A5A, "SEED, STB without CYC"),
+            (RAW_WE | RAW_CYC, "PAT_COUNT", 0x77, "PAT_COUNT, CYC without STB"),
+            (RAW_WE | RAW_STB, "CTRL", CTRL_START, "START, STB without CYC"),
+            (RAW_WE | RAW_CYC, "CTRL", CTRL_START, "START, CYC without STB")):
+        bench.sc.add(U_RAWBUS, bits, REG[name], data, 0xF, note=what)
+    bench.sc.add(U_RAWBUS, RAW_STB, 0x2C, 0, 0xF, note="unmapped read, STB without CYC: no ERR")
+    bench.sc.add(U_RAWBUS, RAW_CYC, 0x2C, 0, 0xF, note="unmapped read, CYC without STB: no ERR")
+    bench.sc.add(U_WAIT, 4)
+    for name in ("STATUS", "ERROR", "SEED", "PAT_COUNT", "RUN_CYCLES"):
+        bench.rd(name, note=f"{name} unchanged by the requests not accepted")
+    bench.clear()
+
+    # Byte enables.
+    bench.wr("IRQ_EN", IRQ_DONE | IRQ_ERROR, sel=0xE, note="IRQ_EN without byte 0")
+    bench.rd("IRQ_EN", note="unchanged")
+    bench.wr("IRQ_EN", 0xFFFFFF00 | IRQ_DONE | IRQ_ERROR, sel=0x1)
+    bench.rd("IRQ_EN")
+    bench.wr("IRQ_EN", 0)
+    seed = 0x12345678 & width_mask
+    bench.wr("SEED", seed)
+    bench.wr("SEED", 0, sel=0x0, note="no byte enabled: merged value is SEED, kept, no error")
+    bench.rd("SEED")
+    bench.wr("SEED", 0xA5000000, sel=0x8, note="byte 3 only (above PRPG_W below 32)")
+    bench.rd("SEED")
+    bench.wr("SEED", 0x00C30000, sel=0x4, note="byte 2 only")
+    bench.rd("SEED")
+    bench.wr("SEED", 0x0000E700, sel=0x2, note="byte 1 only")
+    bench.rd("SEED")
+    bench.rd("ERROR", note="no ZERO_SEED")
+    bench.wr("PAT_COUNT", 0x0102)
+    bench.wr("PAT_COUNT", 0xFFFF, sel=0x0, note="no byte enabled")
+    bench.rd("PAT_COUNT", note="unchanged")
+    bench.wr("SHIFT_BEATS", 0x0012)
+    bench.wr("SHIFT_BEATS", 0xFA00, sel=0x2, note="byte 1: bits 11:8, bits 15:12 dropped")
+    bench.rd("SHIFT_BEATS")
+    bench.wr("TILE_MASK0", 0)
+    bench.wr("TILE_MASK1", 0)
+    bench.wr("TILE_MASK1", 0xFFFFFFFF, sel=0x1, note="TILE_MASK1 byte 0: tiles 32 to 39")
+    bench.rd("TILE_MASK1")
+    bench.wr("TILE_MASK1", 0xFFFFFFFF, sel=0x2, note="TILE_MASK1 byte 1: tiles 40 to 47")
+    bench.rd("TILE_MASK1")
+    bench.wr("TILE_MASK0", 0xFF000000, sel=0x8, note="TILE_MASK0 byte 3: tiles 24 to 31")
+    bench.rd("TILE_MASK0")
+    bench.rd("TILE_MASK1", note="TILE_MASK1 kept by a TILE_MASK0 write")
+    # CTRL with START and every bit but ABORT: a START.
+    seed, mask = bench.random_seed(), bench.random_mask()
+    bench.program(seed, 2, 2, mask)
+    slots, end_state = prpg.slots(seed, 2, 2, mask)
+    bench.arm(slots)
+    bench.sc.add(U_WR, REG["CTRL"], 0xFFFFFFFF & ~CTRL_ABORT, 0xF,
+                 note="CTRL = START with the bits above ABORT set")
+    bench.sc.add(U_WAITEND, 4 * len(slots) + 100)
+    bench.sc.add(U_RUNTIME, prpg.run_time(2, 2), 0, 1)
+    bench.end_run(prpg.run_time(2, 2), False, end_state)
+    bench.clear()
+
+    # START refused by an engine strobe in its accept clock while the
+    # configuration is bad too: START_ENGINE only.
+    bench.wr("PAT_COUNT", 0)
+    bench.sc.add(U_SYNC, SYNC_NEXT)
+    bench.sc.add(U_ENGPULSE, 0, n_tiles - 1, WPC_CAPTURE, 0,
+                 note="engine capture strobe in the accept clock")
+    bench.sc.add(U_WR, REG["CTRL"], CTRL_START, 0xF,
+                 note="START with PAT_COUNT 0: START_ENGINE only")
+    bench.sc.add(U_ACCEPTCHK)
+    regs.error |= ERR_START_ENGINE
+    bench.sc.add(U_WAIT, 4, note="nothing runs")
+    for name in ("STATUS", "ERROR", "LFSR", "RUN_CYCLES"):
+        bench.rd(name)
+    bench.clear()
+
+    # rst_n falling 3 ns after the START's accept edge (the start-pulse
+    # clock: the write's ACK is lost in the reset), after the latch edge and
+    # after the first issue edge; engine traffic afterwards, an error and
+    # IRQ_EN set so that irq_o is high before the reset.
+    for rel in (0, 1, FIRST_ISSUE):
+        label = f"rst_n 3 ns after E0 + {rel}"
+        bench.sc.add(U_PRINT, len(bench.sc.cmds), note=label)
+        seed, mask = bench.random_seed(), bench.random_mask()
+        bench.program(seed, 2, 3, mask)
+        slots, _ = prpg.slots(seed, 2, 3, mask)
+        bench.arm(slots)
+        bench.wr("IRQ_EN", IRQ_DONE | IRQ_ERROR)
+        bench.wr("SEED", 0, note="zero seed: irq_o high")
+        bench.sc.add(U_IRQ, 1)
+        bench.sc.add(U_SYNC, SYNC_NEXT)
+        bench.sc.add(U_RESETAT, rel, 2 + rel % 2, note=label)
+        if rel == 0:
+            bench.sc.add(U_WRLOST, REG["CTRL"], CTRL_START,
+                         note="START: its ACK is lost in the reset")
+        else:
+            bench.sc.add(U_WR, REG["CTRL"], CTRL_START, 0xF, note="START")
+            bench.eng(ENG_ANY, 0, 30)
+        bench.sc.add(U_WAIT, 12, note="reset and its release")
+        regs.reset()
+        bench.eng(ENG_WPI, 0, 0)
+        bench.rd_all(note=f"after {label}")
+        bench.sc.add(U_IRQ, 0)
+        bench.run(bench.random_seed(), 1, 3, bench.random_mask(),
+                  label=f"the run after {label}", figure=False)
+        bench.clear()
+
+    # rst_n 3 ns after an ABORT's accept edge, in the clock of the abort
+    # pulse: the reset wins (the write's ACK is lost), nothing is recorded.
+    label = "rst_n in the abort pulse clock"
+    bench.sc.add(U_PRINT, len(bench.sc.cmds), note=label)
+    seed, mask = bench.random_seed(), bench.random_mask()
+    bench.program(seed, 2, 3, mask)
+    slots, _ = prpg.slots(seed, 2, 3, mask)
+    bench.arm(slots)
+    bench.wr("IRQ_EN", IRQ_DONE | IRQ_ERROR)
+    bench.wr("CTRL", CTRL_START, note=f"{label}: START")
+    bench.sc.add(U_SYNC, SYNC_RUN, FIRST_ISSUE + n_tiles + 2)
+    bench.sc.add(U_RESETAT, 0, 2, note=label)
+    bench.sc.add(U_WRLOST, REG["CTRL"], CTRL_ABORT,
+                 note="ABORT: its ACK is lost in the reset")
+    bench.sc.add(U_WAIT, 12, note="reset and its release")
+    regs.reset()
+    bench.rd_all(note=f"after {label}")
+    bench.sc.add(U_IRQ, 0)
+    bench.run(bench.random_seed(), 1, 3, bench.random_mask(),
+              label=f"the run after {label}", figure=False)
+    bench.clear()
+
+    # A last run on a random mask of every tile word, L the reset value.
+    beats = min(prpg.reset_beats, 40)
+    bench.eng(ENG_SINGLE, 0, 20)
+    bench.run(bench.random_seed(), 2, beats, bench.random_mask(),
+              label="random mask", figure=False)
+    bench.eng(ENG_ANY, 0, 30)
+    bench.sc.add(U_WAIT, 40, note="forwarding after the last run")
+
+
 UNIT_TESTS = {"lfsr": unit_lfsr, "tam": unit_tam, "fwd": unit_fwd,
               "handover": unit_handover, "regs": unit_regs,
-              "abort": unit_abort, "reset": unit_reset, "limits": unit_limits}
+              "abort": unit_abort, "reset": unit_reset, "limits": unit_limits,
+              "edges": unit_edges}
 
 
 # ------------------------------------------------------------ chip level

@@ -44,7 +44,11 @@ module tb_prpg
     C_BQ        = 17,
     C_BGO       = 18,
     C_FIGURE    = 19,
-    C_COLLCHK   = 20
+    C_COLLCHK   = 20,
+    C_RESETAT   = 21,
+    C_WRLOST    = 22,
+    C_IRQAT     = 23,
+    C_RAWBUS    = 24
   } cmd_e;
 
   typedef enum int {
@@ -70,6 +74,21 @@ module tb_prpg
   logic [31:0] ctl_dat_w;
   logic [31:0] ctl_dat_r;
   logic [3:0] ctl_sel;
+  // The control slave's pins: the host's bus, or for one clock a request the
+  // bench drives itself (CYC without STB, STB without CYC).
+  logic bus_cyc;
+  logic bus_stb;
+  logic bus_we;
+  logic [7:0] bus_adr;
+  logic [31:0] bus_dat_w;
+  logic [3:0] bus_sel;
+  logic raw_on = 1'b0;
+  logic raw_cyc = 1'b0;
+  logic raw_stb = 1'b0;
+  logic raw_we = 1'b0;
+  logic [7:0] raw_adr = 8'h0;
+  logic [31:0] raw_dat = 32'h0;
+  logic [3:0] raw_sel = 4'h0;
 
   logic [TAM_W-1:0] eng_wpi;
   logic [3*N_TILES-1:0] eng_wpc_bits;
@@ -81,6 +100,12 @@ module tb_prpg
   logic irq;
 
   assign prpg_wpc_bits = prpg_wpc;
+  assign bus_cyc = raw_on ? raw_cyc : ctl_cyc;
+  assign bus_stb = raw_on ? raw_stb : ctl_stb;
+  assign bus_we = raw_on ? raw_we : ctl_we;
+  assign bus_adr = raw_on ? raw_adr : ctl_adr;
+  assign bus_dat_w = raw_on ? raw_dat : ctl_dat_w;
+  assign bus_sel = raw_on ? raw_sel : ctl_sel;
 
   // Clock and reset start from declared values, not random ones: the first
   // clock edge is the rising one at time 5, in reset.
@@ -94,12 +119,12 @@ module tb_prpg
   ) u_prpg (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ctl_cyc_i  (ctl_cyc),
-      .ctl_stb_i  (ctl_stb),
-      .ctl_we_i   (ctl_we),
-      .ctl_adr_i  (ctl_adr),
-      .ctl_dat_i  (ctl_dat_w),
-      .ctl_sel_i  (ctl_sel),
+      .ctl_cyc_i  (bus_cyc),
+      .ctl_stb_i  (bus_stb),
+      .ctl_we_i   (bus_we),
+      .ctl_adr_i  (bus_adr),
+      .ctl_dat_i  (bus_dat_w),
+      .ctl_sel_i  (bus_sel),
       .ctl_dat_o  (ctl_dat_r),
       .ctl_ack_o  (ctl_ack),
       .ctl_err_o  (ctl_err),
@@ -208,6 +233,10 @@ module tb_prpg
   longint run_end_edge = 0;
   int arm_base = 0;
   int arm_count = 0;
+  // An armed run's slots take over from the running one's at its START.
+  int next_arm_base = 0;
+  int next_arm_count = 0;
+  int arm_skip = 0;
   longint release_edge = 0;
   longint last_accept_edge = -1;
   int own_clocks = 0;
@@ -246,16 +275,24 @@ module tb_prpg
     end else begin
       if (collision_clear_edge == edge_count) collision_seen = 1'b0;
       if (ctl_stall !== 1'b0) error("ctl_stall_o not 0");
-      if (ctl_cyc && ctl_stb && !ctl_stall) last_accept_edge = edge_count + 1;
-      if (ctl_cyc && ctl_stb && !ctl_stall && ctl_we && ctl_adr[7:2] == ErrorAdr[7:2] &&
-          ctl_sel[0] && ctl_dat_w[ErrCollision])
+      if (bus_cyc && bus_stb && !ctl_stall) last_accept_edge = edge_count + 1;
+      if (bus_cyc && bus_stb && !ctl_stall && bus_we && bus_adr[7:2] == ErrorAdr[7:2] &&
+          bus_sel[0] && bus_dat_w[ErrCollision])
         collision_clear_edge = edge_count + 1;
-      if (armed && ctl_cyc && ctl_stb && !ctl_stall && ctl_we && ctl_adr[7:2] == CtrlAdr[7:2] &&
-          ctl_sel[0] && ctl_dat_w[0] && !ctl_dat_w[1]) begin
-        armed = 1'b0;
-        run_active = 1'b1;
-        run_done = 1'b0;
-        run_e0 = edge_count + 1;
+      // The armed run starts at the START write after arm_skip others (which
+      // the model expects refused).
+      if (armed && bus_cyc && bus_stb && !ctl_stall && bus_we && bus_adr[7:2] == CtrlAdr[7:2] &&
+          bus_sel[0] && bus_dat_w[0] && !bus_dat_w[1]) begin
+        if (arm_skip > 0) begin
+          arm_skip--;
+        end else begin
+          armed = 1'b0;
+          arm_base = next_arm_base;
+          arm_count = next_arm_count;
+          run_active = 1'b1;
+          run_done = 1'b0;
+          run_e0 = edge_count + 1;
+        end
       end
       if (edge_count <= release_edge + 2) begin
         check_zero("after the reset release");
@@ -336,6 +373,34 @@ module tb_prpg
   bit bq_err[BurstMax];
   logic [31:0] bq_data[BurstMax];
 
+  // A reset at a planned edge, while the script is in a host access: rst_n
+  // falls 3 ns after edge reset_at_edge and rises again reset_at_hold edges
+  // later.
+  bit reset_pending = 1'b0;
+  longint reset_at_edge = 0;
+  int reset_at_hold = 0;
+
+  task automatic scheduled_reset();
+    if (edge_count >= reset_at_edge) begin
+      error($sformatf("reset edge %0d already passed", reset_at_edge));
+    end else begin
+      while (edge_count < reset_at_edge) begin
+        @(posedge clk);
+        #1;
+      end
+      #2;
+      rst_n = 1'b0;
+      #1;
+      check_zero("at the scheduled reset assertion");
+      if (irq !== 1'b0) error("irq_o not 0 at the scheduled reset assertion");
+      repeat (reset_at_hold) @(posedge clk);
+      #2;
+      rst_n = 1'b1;
+      release_edge = edge_count;
+    end
+    reset_pending = 1'b0;
+  endtask
+
   task automatic host_wr(input logic [7:0] adr, input logic [31:0] data, input logic [3:0] sel,
                          input bit err_expected);
     bit err;
@@ -380,7 +445,8 @@ module tb_prpg
             $fatal(1, "parameter mismatch");
           end
         end
-        C_WR: host_wr(arg[0][7:0], arg[1], (arg[2] == 0) ? 4'hF : arg[2][3:0], 1'b0);
+        // Byte enables 0 stand for all four unless arg[3] marks them literal.
+        C_WR: host_wr(arg[0][7:0], arg[1], (arg[2] == 0 && !arg[3][0]) ? 4'hF : arg[2][3:0], 1'b0);
         C_RD: host_rd(arg[0][7:0], arg[1], arg[2], 1'b0);
         C_WRERR: host_wr(arg[0][7:0], arg[1], 4'hF, 1'b1);
         C_RDERR: host_rd(arg[0][7:0], 32'h0, 32'h0, 1'b1);
@@ -391,9 +457,10 @@ module tb_prpg
           eng_density = int'(arg[2]);
         end
         C_ARM: begin
-          arm_base  = int'(arg[0]);
-          arm_count = int'(arg[1]);
-          if (arm_base + arm_count > TRACE_WORDS) begin
+          next_arm_base = int'(arg[0]);
+          next_arm_count = int'(arg[1]);
+          arm_skip = int'(arg[2]);
+          if (next_arm_base + next_arm_count > TRACE_WORDS) begin
             $display("TEST FAILED: trace beyond TRACE_WORDS");
             $fatal(1, "trace size");
           end
@@ -542,6 +609,67 @@ module tb_prpg
                   data[ErrCollision],
                   collision_seen ? "an" : "no"
                   ));
+        end
+        C_RESETAT: begin
+          if (reset_pending) error("a scheduled reset is still pending");
+          reset_at_edge = sync_ref + longint'(signed'(arg[0]));
+          reset_at_hold = int'(arg[1]);
+          reset_pending = 1'b1;
+          fork
+            scheduled_reset();
+          join_none
+        end
+        C_WRLOST: begin
+          bit err;
+          int timeouts;
+          timeouts = u_host.timeout_count;
+          u_host.timeout_fatal = 1'b0;
+          u_host.timeout_cycles = 12;
+          u_host.write_sel(arg[0][7:0], arg[1], 4'hF, err);
+          u_host.timeout_fatal  = 1'b1;
+          u_host.timeout_cycles = 1000;
+          if (u_host.timeout_count != timeouts + 1)
+            error($sformatf("write 0x%02h terminated: the reset should have dropped it", arg[0][7:0]
+                  ));
+          if (reset_pending) error("the scheduled reset did not happen during the write");
+        end
+        C_IRQAT: begin
+          longint target;
+          target = run_e0 + longint'(arg[0]);
+          @(negedge clk);
+          if (edge_count > target - 1)
+            error($sformatf("E0 + %0d already passed: cannot watch irq_o", arg[0]));
+          while (edge_count < target - 1) @(negedge clk);
+          if (irq !== arg[1][0])
+            error($sformatf(
+                  "irq_o %b in the clock ending at E0 + %0d, model %0d", irq, arg[0], arg[1][0]));
+          @(negedge clk);
+          if (irq !== arg[2][0])
+            error($sformatf("irq_o %b after E0 + %0d, model %0d", irq, arg[0], arg[2][0]));
+        end
+        C_RAWBUS: begin
+          @(posedge clk);
+          raw_we  <= arg[0][0];
+          raw_cyc <= arg[0][1];
+          raw_stb <= arg[0][2];
+          raw_adr <= arg[1][7:0];
+          raw_dat <= arg[2];
+          raw_sel <= arg[3][3:0];
+          raw_on  <= 1'b1;
+          @(posedge clk);
+          raw_on <= 1'b0;
+          repeat (2) begin
+            @(negedge clk);
+            if (ctl_ack !== 1'b0 || ctl_err !== 1'b0)
+              error($sformatf(
+                    "CYC %0d STB %0d at 0x%02h: ACK %b ERR %b, no request was accepted",
+                    arg[0][1],
+                    arg[0][2],
+                    arg[1][7:0],
+                    ctl_ack,
+                    ctl_err
+                    ));
+          end
         end
         default: error($sformatf("unknown command %0d", op));
       endcase
