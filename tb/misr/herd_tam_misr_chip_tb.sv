@@ -23,7 +23,6 @@ module herd_tam_misr_chip_tb
   localparam int MemWords = 8192;
   localparam int ScriptCmds = 4096;
   localparam int MaxErrors = 30;
-  localparam logic [7:0] RegStatus = 8'h0C;
   localparam logic [7:0] MisrSigIndex = 8'h70;
   localparam logic [7:0] MisrSigValue = 8'h74;
   localparam logic [7:0] MisrFail0 = 8'h40;
@@ -64,28 +63,6 @@ module herd_tam_misr_chip_tb
   logic clk;
   logic rst_n;
 
-  logic ectl_cyc;
-  logic ectl_stb;
-  logic ectl_we;
-  logic ectl_ack;
-  logic ectl_err;
-  logic ectl_stall;
-  logic [7:0] ectl_adr;
-  logic [31:0] ectl_dat_w;
-  logic [31:0] ectl_dat_r;
-  logic [3:0] ectl_sel;
-
-  logic pctl_cyc;
-  logic pctl_stb;
-  logic pctl_we;
-  logic pctl_ack;
-  logic pctl_err;
-  logic pctl_stall;
-  logic [7:0] pctl_adr;
-  logic [31:0] pctl_dat_w;
-  logic [31:0] pctl_dat_r;
-  logic [3:0] pctl_sel;
-
   logic mctl_cyc;
   logic mctl_stb;
   logic mctl_we;
@@ -97,24 +74,8 @@ module herd_tam_misr_chip_tb
   logic [31:0] mctl_dat_r;
   logic [3:0] mctl_sel;
 
-  logic pat_cyc;
-  logic pat_stb;
-  logic pat_we;
-  logic pat_ack;
-  logic pat_err;
-  logic pat_stall;
-  logic [31:0] pat_adr;
-  logic [31:0] pat_dat_w;
-  logic [31:0] pat_dat_r;
-  logic [3:0] pat_sel;
-
-  logic [TAM_W-1:0] eng_wpi;
-  wpc_t [N_TILES-1:0] eng_wpc;
-  logic [3*N_TILES-1:0] eng_wpc_bits;
-  logic [TAM_W-1:0] prpg_in_wpi;
-  logic [3*N_TILES-1:0] prpg_in_wpc;
   logic [TAM_W-1:0] prpg_wpi;
-  logic [3*N_TILES-1:0] prpg_wpc_bits;
+  wpc_t [N_TILES-1:0] prpg_wpc;
   wpc_t [N_TILES-1:0] tile_wpc;
   logic [N_TILES-1:0][TAM_W-1:0] tile_wpo;
   logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
@@ -124,10 +85,8 @@ module herd_tam_misr_chip_tb
   logic misr_irq;
 
   wsc_t eng_wsc;
-  wsc_t ext_wsc_idle;
   logic eng_wsi;
   logic eng_wso;
-  logic ext_wso;
 
   logic [N_TILES-1:0][IN_W-1:0] chip_in;
   logic [TAM_W-1:0][15:0] chain_len;
@@ -136,9 +95,7 @@ module herd_tam_misr_chip_tb
   logic [1:0] tam_ret;
   logic [1:0] misr_depth;
 
-  assign eng_wpc_bits = eng_wpc;
-  assign ext_wsc_idle = WSC_IDLE;
-  assign misr_depth   = 2'(MISR_LATENCY);
+  assign misr_depth = 2'(MISR_LATENCY);
 
   // Reset is released first, in the clock's own process: a falling clock at
   // time 0 (from a random initial 1) must not meet a random reset value.
@@ -151,98 +108,44 @@ module herd_tam_misr_chip_tb
   // ---------------------------------------------------------------------------
   // The chip
   // ---------------------------------------------------------------------------
-  herd_tam_engine #(
+  // Engine, pattern memory, the TAM flops before the PRPG, the PRPG (or a
+  // wire) and a host on each control slave, the third on the MISR's.
+  chip_source #(
       .N_TILES    (N_TILES),
       .TAM_W      (TAM_W),
       .CHAIN_LEN  (CHAIN_LEN),
-      .TAM_LATENCY(TAM_LATENCY)
-  ) u_engine (
+      .TAM_LATENCY(TAM_LATENCY),
+      .PRPG_W     (PRPG_W),
+      .USE_PRPG   (USE_PRPG),
+      .MEM_WORDS  (MemWords),
+      .AUX_NAME   ("MISR")
+  ) u_src (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ctl_cyc_i  (ectl_cyc),
-      .ctl_stb_i  (ectl_stb),
-      .ctl_we_i   (ectl_we),
-      .ctl_adr_i  (ectl_adr),
-      .ctl_dat_i  (ectl_dat_w),
-      .ctl_sel_i  (ectl_sel),
-      .ctl_dat_o  (ectl_dat_r),
-      .ctl_ack_o  (ectl_ack),
-      .ctl_err_o  (ectl_err),
-      .ctl_stall_o(ectl_stall),
-      .pat_cyc_o  (pat_cyc),
-      .pat_stb_o  (pat_stb),
-      .pat_we_o   (pat_we),
-      .pat_adr_o  (pat_adr),
-      .pat_sel_o  (pat_sel),
-      .pat_dat_o  (pat_dat_w),
-      .pat_dat_i  (pat_dat_r),
-      .pat_ack_i  (pat_ack),
-      .pat_err_i  (pat_err),
-      .pat_stall_i(pat_stall),
-      .wpi_o      (eng_wpi),
-      .wpc_o      (eng_wpc),
+      .pre_depth_i(tam_pre),
+      // Software starts the PRPG only after reading the engine idle.
+      .eng_busy_i (1'b0),
+      .wpi_o      (prpg_wpi),
+      .wpc_o      (prpg_wpc),
       .wpo_i      (eng_wpo),
       .wsc_o      (eng_wsc),
       .wsi_o      (eng_wsi),
       .wso_i      (eng_wso),
-      .ext_wsc_i  (ext_wsc_idle),
-      .ext_wsi_i  (1'b0),
-      .ext_wso_o  (ext_wso),
-      .irq_o      (eng_irq)
+      .eng_wpi_o  (),
+      .eng_wpc_o  (),
+      .eng_irq_o  (eng_irq),
+      .prpg_busy_o(prpg_busy),
+      .aux_cyc_o  (mctl_cyc),
+      .aux_stb_o  (mctl_stb),
+      .aux_we_o   (mctl_we),
+      .aux_adr_o  (mctl_adr),
+      .aux_dat_o  (mctl_dat_w),
+      .aux_sel_o  (mctl_sel),
+      .aux_dat_i  (mctl_dat_r),
+      .aux_ack_i  (mctl_ack),
+      .aux_err_i  (mctl_err),
+      .aux_stall_i(mctl_stall)
   );
-
-  tam_pipe #(
-      .WIDTH(TAM_W + 3 * N_TILES)
-  ) u_tam_pre (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_pre),
-      .data_i ({eng_wpi, eng_wpc_bits}),
-      .data_o ({prpg_in_wpi, prpg_in_wpc})
-  );
-
-  if (USE_PRPG != 0) begin : g_prpg
-    wpc_t [N_TILES-1:0] prpg_wpc;
-    logic prpg_irq;
-
-    assign prpg_wpc_bits = prpg_wpc;
-
-    herd_tam_prpg #(
-        .N_TILES  (N_TILES),
-        .TAM_W    (TAM_W),
-        .CHAIN_LEN(CHAIN_LEN),
-        .PRPG_W   (PRPG_W)
-    ) u_prpg (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .ctl_cyc_i  (pctl_cyc),
-        .ctl_stb_i  (pctl_stb),
-        .ctl_we_i   (pctl_we),
-        .ctl_adr_i  (pctl_adr),
-        .ctl_dat_i  (pctl_dat_w),
-        .ctl_sel_i  (pctl_sel),
-        .ctl_dat_o  (pctl_dat_r),
-        .ctl_ack_o  (pctl_ack),
-        .ctl_err_o  (pctl_err),
-        .ctl_stall_o(pctl_stall),
-        .eng_wpi_i  (prpg_in_wpi),
-        .eng_wpc_i  (prpg_in_wpc),
-        // Software starts the PRPG only after reading the engine idle.
-        .eng_busy_i (1'b0),
-        .wpi_o      (prpg_wpi),
-        .wpc_o      (prpg_wpc),
-        .run_busy_o (prpg_busy),
-        .irq_o      (prpg_irq)
-    );
-  end else begin : g_no_prpg
-    assign prpg_wpi = prpg_in_wpi;
-    assign prpg_wpc_bits = prpg_in_wpc;
-    assign prpg_busy = 1'b0;
-    assign pctl_dat_r = 32'h0;
-    assign pctl_ack = 1'b0;
-    assign pctl_err = 1'b0;
-    assign pctl_stall = 1'b0;
-  end
 
   // The tiles; forward TAM flops after the PRPG, the rest on the WPO return.
   // The cascade ring is unused: the chip inputs are held constant.
@@ -257,7 +160,7 @@ module herd_tam_misr_chip_tb
       .fwd_depth_i   (tam_post),
       .ret_depth_i   (tam_ret),
       .wpi_i         (prpg_wpi),
-      .wpc_i         (prpg_wpc_bits),
+      .wpc_i         (prpg_wpc),
       .wpo_o         (eng_wpo),
       .wsc_i         (eng_wsc),
       .wsi_i         (eng_wsi),
@@ -311,68 +214,6 @@ module herd_tam_misr_chip_tb
       .irq_o      (misr_irq)
   );
 
-  wb_host u_ehost (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_o  (ectl_cyc),
-      .stb_o  (ectl_stb),
-      .we_o   (ectl_we),
-      .adr_o  (ectl_adr),
-      .dat_o  (ectl_dat_w),
-      .sel_o  (ectl_sel),
-      .dat_i  (ectl_dat_r),
-      .ack_i  (ectl_ack),
-      .err_i  (ectl_err),
-      .stall_i(ectl_stall)
-  );
-
-  wb_host u_phost (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_o  (pctl_cyc),
-      .stb_o  (pctl_stb),
-      .we_o   (pctl_we),
-      .adr_o  (pctl_adr),
-      .dat_o  (pctl_dat_w),
-      .sel_o  (pctl_sel),
-      .dat_i  (pctl_dat_r),
-      .ack_i  (pctl_ack),
-      .err_i  (pctl_err),
-      .stall_i(pctl_stall)
-  );
-
-  wb_host u_mhost (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_o  (mctl_cyc),
-      .stb_o  (mctl_stb),
-      .we_o   (mctl_we),
-      .adr_o  (mctl_adr),
-      .dat_o  (mctl_dat_w),
-      .sel_o  (mctl_sel),
-      .dat_i  (mctl_dat_r),
-      .ack_i  (mctl_ack),
-      .err_i  (mctl_err),
-      .stall_i(mctl_stall)
-  );
-
-  wb_pattern_mem #(
-      .WORDS(MemWords)
-  ) u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_i  (pat_cyc),
-      .stb_i  (pat_stb),
-      .we_i   (pat_we),
-      .adr_i  (pat_adr),
-      .sel_i  (pat_sel),
-      .dat_i  (pat_dat_w),
-      .dat_o  (pat_dat_r),
-      .ack_o  (pat_ack),
-      .err_o  (pat_err),
-      .stall_o(pat_stall)
-  );
-
   // ---------------------------------------------------------------------------
   // Command interpreter
   // ---------------------------------------------------------------------------
@@ -408,48 +249,23 @@ module herd_tam_misr_chip_tb
   end
 
   task automatic host_write(input int which, input logic [7:0] adr, input logic [31:0] data);
-    bit err;
-    case (which)
-      0: u_ehost.write(adr, data, err);
-      1: u_phost.write(adr, data, err);
-      default: u_mhost.write(adr, data, err);
-    endcase
-    if (err) error($sformatf("write 0x%02h on slave %0d got ERR", adr, which));
+    string problem;
+    u_src.write(which, adr, data, problem);
+    if (problem != "") error(problem);
   endtask
 
   task automatic host_read(input int which, input logic [7:0] adr, output logic [31:0] data);
-    bit err;
-    case (which)
-      0: u_ehost.read(adr, data, err);
-      1: u_phost.read(adr, data, err);
-      default: u_mhost.read(adr, data, err);
-    endcase
-    if (err) error($sformatf("read 0x%02h on slave %0d got ERR", adr, which));
+    string problem;
+    u_src.read(which, adr, data, problem);
+    if (problem != "") error(problem);
   endtask
-
-  function automatic string slave_name(input int which);
-    case (which)
-      0: return "engine";
-      1: return "PRPG";
-      default: return "MISR";
-    endcase
-  endfunction
 
   task automatic check_read(input int which, input logic [31:0] adr, input logic [31:0] want,
                             input logic [31:0] mask);
     logic [31:0] data;
-    host_read(which, adr[7:0], data);
-    if ((data & mask) !== (want & mask))
-      error($sformatf(
-            "%s read 0x%02h = 0x%08h, model 0x%08h (mask 0x%08h)",
-            slave_name(
-                which
-            ),
-            adr[7:0],
-            data,
-            want,
-            mask
-            ));
+    string problem;
+    u_src.check_read(which, adr[7:0], want, mask, data, problem);
+    if (problem != "") error(problem);
   endtask
 
   task automatic wait_clocks_until_irq(input logic which_misr, input int limit, input string what);
@@ -565,13 +381,10 @@ module herd_tam_misr_chip_tb
         C_MWR: host_write(2, arg[0][7:0], arg[1]);
         C_MRD: check_read(2, arg[0], arg[1], arg[2]);
         C_EWAITIDLE: begin
-          int waited;
-          waited = 0;
-          do begin
-            host_read(0, RegStatus, data);
-            waited += 3;
-          end while ((data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) && waited < int'(arg[0]));
-          if (data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) begin
+          logic busy;
+          u_src.wait_engine_idle(int'(arg[0]), busy, problem);
+          if (problem != "") error(problem);
+          if (busy) begin
             $display("TEST FAILED: cmd %0d: engine still busy", cmd_index);
             $fatal(1, "engine busy");
           end
@@ -650,8 +463,7 @@ module herd_tam_misr_chip_tb
       $display("TEST FAILED: script.hex missing in %s", rundir);
       $fatal(1, "no input files");
     end
-    u_mem.base = 32'h0;
-    u_mem.load({rundir, "/mem.hex"});
+    u_src.u_chip_engine.load_image({rundir, "/mem.hex"});
     // The script's first commands set the chains and the TAM split before
     // reset is released.
     for (cmd_index = 0; cmd_index < 3 + TAM_W; cmd_index++) begin

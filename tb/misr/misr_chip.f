@@ -30,4 +30,6 @@ tb/top/tile_model.sv
 tb/top/tam_pipe.sv
 tb/top/cascade_ring.sv
 tb/top/chip_tiles.sv
+tb/top/chip_engine.sv
+tb/top/chip_source.sv
 tb/misr/herd_tam_misr_chip_tb.sv

@@ -57,62 +57,22 @@ module herd_tam_prpg_chip_tb
   logic clk = 1'b0;
   logic rst_n = 1'b1;
 
-  logic ectl_cyc;
-  logic ectl_stb;
-  logic ectl_we;
-  logic ectl_ack;
-  logic ectl_err;
-  logic ectl_stall;
-  logic [7:0] ectl_adr;
-  logic [31:0] ectl_dat_w;
-  logic [31:0] ectl_dat_r;
-  logic [3:0] ectl_sel;
-
-  logic pctl_cyc;
-  logic pctl_stb;
-  logic pctl_we;
-  logic pctl_ack;
-  logic pctl_err;
-  logic pctl_stall;
-  logic [7:0] pctl_adr;
-  logic [31:0] pctl_dat_w;
-  logic [31:0] pctl_dat_r;
-  logic [3:0] pctl_sel;
-
-  logic pat_cyc;
-  logic pat_stb;
-  logic pat_we;
-  logic pat_ack;
-  logic pat_err;
-  logic pat_stall;
-  logic [31:0] pat_adr;
-  logic [31:0] pat_dat_w;
-  logic [31:0] pat_dat_r;
-  logic [3:0] pat_sel;
-
   logic [TAM_W-1:0] eng_wpi;
-  wpc_t [N_TILES-1:0] eng_wpc;
   logic [3*N_TILES-1:0] eng_wpc_bits;
-  logic [TAM_W-1:0] prpg_in_wpi;
-  logic [3*N_TILES-1:0] prpg_in_wpc;
   logic [TAM_W-1:0] prpg_wpi;
   wpc_t [N_TILES-1:0] prpg_wpc;
-  logic [3*N_TILES-1:0] prpg_wpc_bits;
   logic [TAM_W-1:0] tile_wpi;
   logic [3*N_TILES-1:0] tile_wpc_bits;
   logic [N_TILES-1:0][TAM_W-1:0] eng_wpo;
   logic prpg_busy;
-  logic prpg_irq;
   logic eng_irq;
   logic eng_busy_flag;
   bit eng_busy_on = 1'b0;
   bit eng_busy_enable = 1'b0;
 
   wsc_t eng_wsc;
-  wsc_t ext_wsc_idle;
   logic eng_wsi;
   logic eng_wso;
-  logic ext_wso;
 
   logic [N_TILES-1:0][IN_W-1:0] chip_in;
   logic [TAM_W-1:0][15:0] chain_len;
@@ -121,10 +81,6 @@ module herd_tam_prpg_chip_tb
   logic [1:0] tam_ret;
   logic [N_TILES-1:0][MaxCells-1:0] tile_cells;
 
-  assign eng_wpc_bits  = eng_wpc;
-  assign prpg_wpc_bits = prpg_wpc;
-  assign ext_wsc_idle  = WSC_IDLE;
-
   // Clock and reset start from declared values, not random ones: the first
   // clock edge is the rising one at time 5, after reset fell at time 1.
   initial forever #5 clk = ~clk;
@@ -132,128 +88,40 @@ module herd_tam_prpg_chip_tb
   // ---------------------------------------------------------------------------
   // The chip
   // ---------------------------------------------------------------------------
-  herd_tam_engine #(
+  // Engine, pattern memory, the TAM flops before the PRPG, the PRPG and a host
+  // on each control slave (no third slave here).
+  chip_source #(
       .N_TILES    (N_TILES),
       .TAM_W      (TAM_W),
       .CHAIN_LEN  (CHAIN_LEN),
-      .TAM_LATENCY(TAM_LATENCY)
-  ) u_engine (
+      .TAM_LATENCY(TAM_LATENCY),
+      .PRPG_W     (PRPG_W),
+      .MEM_WORDS  (MemWords)
+  ) u_src (
       .clk        (clk),
       .rst_n      (rst_n),
-      .ctl_cyc_i  (ectl_cyc),
-      .ctl_stb_i  (ectl_stb),
-      .ctl_we_i   (ectl_we),
-      .ctl_adr_i  (ectl_adr),
-      .ctl_dat_i  (ectl_dat_w),
-      .ctl_sel_i  (ectl_sel),
-      .ctl_dat_o  (ectl_dat_r),
-      .ctl_ack_o  (ectl_ack),
-      .ctl_err_o  (ectl_err),
-      .ctl_stall_o(ectl_stall),
-      .pat_cyc_o  (pat_cyc),
-      .pat_stb_o  (pat_stb),
-      .pat_we_o   (pat_we),
-      .pat_adr_o  (pat_adr),
-      .pat_sel_o  (pat_sel),
-      .pat_dat_o  (pat_dat_w),
-      .pat_dat_i  (pat_dat_r),
-      .pat_ack_i  (pat_ack),
-      .pat_err_i  (pat_err),
-      .pat_stall_i(pat_stall),
-      .wpi_o      (eng_wpi),
-      .wpc_o      (eng_wpc),
+      .pre_depth_i(tam_pre),
+      .eng_busy_i (eng_busy_flag),
+      .wpi_o      (prpg_wpi),
+      .wpc_o      (prpg_wpc),
       .wpo_i      (eng_wpo),
       .wsc_o      (eng_wsc),
       .wsi_o      (eng_wsi),
       .wso_i      (eng_wso),
-      .ext_wsc_i  (ext_wsc_idle),
-      .ext_wsi_i  (1'b0),
-      .ext_wso_o  (ext_wso),
-      .irq_o      (eng_irq)
-  );
-
-  tam_pipe #(
-      .WIDTH(TAM_W + 3 * N_TILES)
-  ) u_tam_pre (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .depth_i(tam_pre),
-      .data_i ({eng_wpi, eng_wpc_bits}),
-      .data_o ({prpg_in_wpi, prpg_in_wpc})
-  );
-
-  herd_tam_prpg #(
-      .N_TILES  (N_TILES),
-      .TAM_W    (TAM_W),
-      .CHAIN_LEN(CHAIN_LEN),
-      .PRPG_W   (PRPG_W)
-  ) u_prpg (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ctl_cyc_i  (pctl_cyc),
-      .ctl_stb_i  (pctl_stb),
-      .ctl_we_i   (pctl_we),
-      .ctl_adr_i  (pctl_adr),
-      .ctl_dat_i  (pctl_dat_w),
-      .ctl_sel_i  (pctl_sel),
-      .ctl_dat_o  (pctl_dat_r),
-      .ctl_ack_o  (pctl_ack),
-      .ctl_err_o  (pctl_err),
-      .ctl_stall_o(pctl_stall),
-      .eng_wpi_i  (prpg_in_wpi),
-      .eng_wpc_i  (prpg_in_wpc),
-      .eng_busy_i (eng_busy_flag),
-      .wpi_o      (prpg_wpi),
-      .wpc_o      (prpg_wpc),
-      .run_busy_o (prpg_busy),
-      .irq_o      (prpg_irq)
-  );
-
-  wb_host u_ehost (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_o  (ectl_cyc),
-      .stb_o  (ectl_stb),
-      .we_o   (ectl_we),
-      .adr_o  (ectl_adr),
-      .dat_o  (ectl_dat_w),
-      .sel_o  (ectl_sel),
-      .dat_i  (ectl_dat_r),
-      .ack_i  (ectl_ack),
-      .err_i  (ectl_err),
-      .stall_i(ectl_stall)
-  );
-
-  wb_host u_phost (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_o  (pctl_cyc),
-      .stb_o  (pctl_stb),
-      .we_o   (pctl_we),
-      .adr_o  (pctl_adr),
-      .dat_o  (pctl_dat_w),
-      .sel_o  (pctl_sel),
-      .dat_i  (pctl_dat_r),
-      .ack_i  (pctl_ack),
-      .err_i  (pctl_err),
-      .stall_i(pctl_stall)
-  );
-
-  wb_pattern_mem #(
-      .WORDS(MemWords)
-  ) u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_i  (pat_cyc),
-      .stb_i  (pat_stb),
-      .we_i   (pat_we),
-      .adr_i  (pat_adr),
-      .sel_i  (pat_sel),
-      .dat_i  (pat_dat_w),
-      .dat_o  (pat_dat_r),
-      .ack_o  (pat_ack),
-      .err_o  (pat_err),
-      .stall_o(pat_stall)
+      .eng_wpi_o  (eng_wpi),
+      .eng_wpc_o  (eng_wpc_bits),
+      .eng_irq_o  (eng_irq),
+      .prpg_busy_o(prpg_busy),
+      .aux_cyc_o  (),
+      .aux_stb_o  (),
+      .aux_we_o   (),
+      .aux_adr_o  (),
+      .aux_dat_o  (),
+      .aux_sel_o  (),
+      .aux_dat_i  (32'h0),
+      .aux_ack_i  (1'b0),
+      .aux_err_i  (1'b0),
+      .aux_stall_i(1'b0)
   );
 
   // The tiles; forward TAM flops after the PRPG, the rest on the WPO return.
@@ -270,7 +138,7 @@ module herd_tam_prpg_chip_tb
       .fwd_depth_i   (tam_post),
       .ret_depth_i   (tam_ret),
       .wpi_i         (prpg_wpi),
-      .wpc_i         (prpg_wpc_bits),
+      .wpc_i         (prpg_wpc),
       .wpo_o         (eng_wpo),
       .wsc_i         (eng_wsc),
       .wsi_i         (eng_wsi),
@@ -335,8 +203,9 @@ module herd_tam_prpg_chip_tb
     end
     if (rst_n === 1'b1) begin
       // Engine START and end.
-      if (ectl_cyc && ectl_stb && !ectl_stall && ectl_we && ectl_adr[7:2] == CtrlAdr[7:2] &&
-          ectl_sel[0] && ectl_dat_w[CTRL_START]) begin
+      if (u_src.ectl_cyc && u_src.ectl_stb && !u_src.ectl_stall && u_src.ectl_we &&
+          u_src.ectl_adr[7:2] == CtrlAdr[7:2] && u_src.ectl_sel[0] &&
+          u_src.ectl_dat_w[CTRL_START]) begin
         if (earmed) begin
           earmed  = 1'b0;
           erun_e0 = edge_count + 1;
@@ -348,8 +217,9 @@ module herd_tam_prpg_chip_tb
         eng_busy_on = 1'b0;
       end
       // PRPG START.
-      if (parmed && pctl_cyc && pctl_stb && !pctl_stall && pctl_we &&
-          pctl_adr[7:2] == CtrlAdr[7:2] && pctl_sel[0] && pctl_dat_w[0] && !pctl_dat_w[1]) begin
+      if (parmed && u_src.pctl_cyc && u_src.pctl_stb && !u_src.pctl_stall && u_src.pctl_we &&
+          u_src.pctl_adr[7:2] == CtrlAdr[7:2] && u_src.pctl_sel[0] && u_src.pctl_dat_w[0] &&
+          !u_src.pctl_dat_w[1]) begin
         parmed = 1'b0;
         prun_active = 1'b1;
         prun_done = 1'b0;
@@ -429,28 +299,24 @@ module herd_tam_prpg_chip_tb
   int total_cells = 0;
   int cells_ok = 0;
 
-  task automatic ewr(input logic [7:0] adr, input logic [31:0] data);
-    bit err;
-    u_ehost.write(adr, data, err);
-    if (err) error($sformatf("engine write 0x%02h got ERR", adr));
+  task automatic host_write(input int which, input logic [7:0] adr, input logic [31:0] data);
+    string problem;
+    u_src.write(which, adr, data, problem);
+    if (problem != "") error(problem);
   endtask
 
-  task automatic erd(input logic [7:0] adr, output logic [31:0] data);
-    bit err;
-    u_ehost.read(adr, data, err);
-    if (err) error($sformatf("engine read 0x%02h got ERR", adr));
+  task automatic host_read(input int which, input logic [7:0] adr, output logic [31:0] data);
+    string problem;
+    u_src.read(which, adr, data, problem);
+    if (problem != "") error(problem);
   endtask
 
-  task automatic pwr(input logic [7:0] adr, input logic [31:0] data);
-    bit err;
-    u_phost.write(adr, data, err);
-    if (err) error($sformatf("PRPG write 0x%02h got ERR", adr));
-  endtask
-
-  task automatic prd(input logic [7:0] adr, output logic [31:0] data);
-    bit err;
-    u_phost.read(adr, data, err);
-    if (err) error($sformatf("PRPG read 0x%02h got ERR", adr));
+  task automatic check_read(input int which, input logic [31:0] adr, input logic [31:0] want,
+                            input logic [31:0] mask);
+    logic [31:0] data;
+    string problem;
+    u_src.check_read(which, adr[7:0], want, mask, data, problem);
+    if (problem != "") error(problem);
   endtask
 
   task automatic run_script();
@@ -494,27 +360,16 @@ module herd_tam_prpg_chip_tb
           tam_ret   = arg[2][1:0];
           fwd_delay = int'(arg[0]) + 1 + int'(arg[1]);
         end
-        C_EWR:   ewr(arg[0][7:0], arg[1]);
-        C_ERD: begin
-          erd(arg[0][7:0], data);
-          if ((data & arg[2]) !== (arg[1] & arg[2]))
-            error($sformatf("engine read 0x%02h = 0x%08h, model 0x%08h", arg[0][7:0], data, arg[1]
-                  ));
-        end
-        C_PWR:   pwr(arg[0][7:0], arg[1]);
-        C_PRD: begin
-          prd(arg[0][7:0], data);
-          if ((data & arg[2]) !== (arg[1] & arg[2]))
-            error($sformatf("PRPG read 0x%02h = 0x%08h, model 0x%08h", arg[0][7:0], data, arg[1]));
-        end
+        C_EWR:   host_write(0, arg[0][7:0], arg[1]);
+        C_ERD:   check_read(0, arg[0], arg[1], arg[2]);
+        C_PWR:   host_write(1, arg[0][7:0], arg[1]);
+        C_PRD:   check_read(1, arg[0], arg[1], arg[2]);
         C_EWAITIDLE: begin
-          int waited;
-          waited = 0;
-          do begin
-            erd(REG_STATUS, data);
-            waited += 3;
-          end while ((data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) && waited < int'(arg[0]));
-          if (data[STATUS_RUN_BUSY] || data[STATUS_SER_BUSY]) begin
+          logic  busy;
+          string problem;
+          u_src.wait_engine_idle(int'(arg[0]), busy, problem);
+          if (problem != "") error(problem);
+          if (busy) begin
             $display("TEST FAILED: cmd %0d: engine still busy", cmd_index);
             $fatal(1, "engine busy");
           end
@@ -535,7 +390,7 @@ module herd_tam_prpg_chip_tb
         end
         C_ERUNTIME: begin
           longint measured;
-          erd(REG_RUN_CYCLES, data);
+          host_read(0, REG_RUN_CYCLES, data);
           measured = eirq_rise_edge - erun_e0;
           if (measured != longint'(arg[0]) || data != arg[0])
             error($sformatf(
@@ -570,9 +425,9 @@ module herd_tam_prpg_chip_tb
               N_TILES, measured, arg[0]);
         end
         C_DIAGCHK: begin
-          ewr(REG_DIAG_INDEX, arg[0]);
-          erd(REG_DIAG_CTX0, data);
-          erd(REG_DIAG_CTX1, data1);
+          host_write(0, REG_DIAG_INDEX, arg[0]);
+          host_read(0, REG_DIAG_CTX0, data);
+          host_read(0, REG_DIAG_CTX1, data1);
           if (data !== arg[1] || data1 !== arg[2])
             error($sformatf(
                   "tile %0d engine context 0x%08h 0x%08h, model 0x%08h 0x%08h",
@@ -636,8 +491,7 @@ module herd_tam_prpg_chip_tb
       $display("TEST FAILED: script.hex, trace.hex or cells.hex missing in %s", rundir);
       $fatal(1, "no input files");
     end
-    u_mem.base = 32'h0;
-    u_mem.load({rundir, "/mem.hex"});
+    u_src.u_chip_engine.load_image({rundir, "/mem.hex"});
     // The script's first commands set the chains and the TAM split before
     // reset is released.
     for (cmd_index = 0; cmd_index < 3 + TAM_W; cmd_index++) begin

@@ -21,4 +21,6 @@ tb/top/tile_model.sv
 tb/top/tam_pipe.sv
 tb/top/cascade_ring.sv
 tb/top/chip_tiles.sv
+tb/top/chip_engine.sv
+tb/top/chip_source.sv
 tb/prpg/herd_tam_prpg_chip_tb.sv

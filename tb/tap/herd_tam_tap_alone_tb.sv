@@ -47,12 +47,6 @@ module herd_tam_tap_alone_tb
 
   logic clk;
   logic rst_n;
-  logic tck;
-  logic tms;
-  logic tdi;
-  logic trst_n;
-  logic tdo;
-  logic tdo_oe;
   wsc_t wsc;
   logic wsi;
   logic wso;
@@ -84,15 +78,14 @@ module herd_tam_tap_alone_tb
     forever #5 clk = ~clk;
   end
 
-  herd_tam_tap u_tap (
+  // The TAP between the tester and its reference model; no control slave.
+  tap_harness #(
+      .MAX_BITS    (MaxBits),
+      .IR_W        (IrW),
+      .IDCODE_VALUE(IdcodeValue)
+  ) u_pins (
       .clk          (clk),
       .rst_n        (rst_n),
-      .tck_i        (tck),
-      .tms_i        (tms),
-      .tdi_i        (tdi),
-      .trst_n_i     (trst_n),
-      .tdo_o        (tdo),
-      .tdo_oe_o     (tdo_oe),
       .wsc_o        (wsc),
       .wsi_o        (wsi),
       .wso_i        (wso),
@@ -146,54 +139,6 @@ module herd_tam_tap_alone_tb
         .core_wrp_scan_i   ('0)
     );
   end
-
-  tap_pin_driver #(
-      .MAX_BITS(MaxBits)
-  ) u_drv (
-      .clk     (clk),
-      .tck_o   (tck),
-      .tms_o   (tms),
-      .tdi_o   (tdi),
-      .trst_n_o(trst_n),
-      .tdo_i   (tdo),
-      .tdo_en_i(tdo_oe)
-  );
-
-  tap_ref_model #(
-      .IR_W        (IrW),
-      .IDCODE_VALUE(IdcodeValue)
-  ) u_ref (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tck_i        (tck),
-      .tms_i        (tms),
-      .tdi_i        (tdi),
-      .trst_n_i     (trst_n),
-      .wso_i        (wso),
-      .bsr_so_i     (1'b0),
-      .ctl_dat_i    (32'h0),
-      .ctl_ack_i    (1'b0),
-      .ctl_err_i    (1'b0),
-      .ctl_stall_i  (1'b0),
-      .tdo_o        (tdo),
-      .tdo_oe_o     (tdo_oe),
-      .wsc_o        (wsc),
-      .wsi_o        (wsi),
-      .bsr_select_o (bsr_select),
-      .bsr_extest_o (bsr_extest),
-      .bsr_capture_o(bsr_capture),
-      .bsr_shift_o  (bsr_shift),
-      .bsr_update_o (bsr_update),
-      .bsr_si_o     (bsr_si),
-      .ctl_cyc_o    (ctl_cyc),
-      .ctl_stb_o    (ctl_stb),
-      .ctl_we_o     (ctl_we),
-      .ctl_adr_o    (ctl_adr),
-      .ctl_dat_o    (ctl_dat_w),
-      .ctl_sel_o    (ctl_sel),
-      // The state comparison is the unit test's; this bench checks the pins.
-      .dut_state_i  (4'h0)
-  );
 
   // ---------------------------------------------------------------------------
   // Expected chain contents
@@ -280,12 +225,12 @@ module herd_tam_tap_alone_tb
       data_in[j]  = new_bits[4*(N_WRAPPERS-1-j/4)+j%4];
       expected[j] = old_bits[4*(N_WRAPPERS-1-j/4)+j%4];
     end
-    u_drv.scan_ir(IrW, MaxBits'(OpWirScan));
-    u_drv.scan_dr(4 * N_WRAPPERS, data_in);
-    if (check && u_drv.scan_tdo[4*N_WRAPPERS-1:0] !== expected[4*N_WRAPPERS-1:0])
+    u_pins.u_drv.scan_ir(IrW, MaxBits'(OpWirScan));
+    u_pins.u_drv.scan_dr(4 * N_WRAPPERS, data_in);
+    if (check && u_pins.u_drv.scan_tdo[4*N_WRAPPERS-1:0] !== expected[4*N_WRAPPERS-1:0])
       error($sformatf(
             "WIR readback 0x%0h, expected 0x%0h",
-            u_drv.scan_tdo[4*N_WRAPPERS-1:0],
+            u_pins.u_drv.scan_tdo[4*N_WRAPPERS-1:0],
             expected[4*N_WRAPPERS-1:0]
             ));
     opcode_now = opcodes;
@@ -358,12 +303,12 @@ module herd_tam_tap_alone_tb
         known[p] = 1'b1;
       end
     end
-    u_drv.scan_ir(IrW, MaxBits'(OpWdrScan));
-    u_drv.scan(1'b0, ChainBits, data_in, ChainBits / 2, 2, TAP_RUN_TEST_IDLE);
-    if (((u_drv.scan_tdo ^ expected) & known) != 0)
+    u_pins.u_drv.scan_ir(IrW, MaxBits'(OpWdrScan));
+    u_pins.u_drv.scan(1'b0, ChainBits, data_in, ChainBits / 2, 2, TAP_RUN_TEST_IDLE);
+    if (((u_pins.u_drv.scan_tdo ^ expected) & known) != 0)
       error($sformatf(
             "EXTEST scan read 0x%0h, expected 0x%0h under 0x%0h",
-            u_drv.scan_tdo[ChainBits-1:0],
+            u_pins.u_drv.scan_tdo[ChainBits-1:0],
             expected[ChainBits-1:0],
             known[ChainBits-1:0]
             ));
@@ -397,12 +342,12 @@ module herd_tam_tap_alone_tb
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    u_ref.check_en = 1'b1;
+    u_pins.u_ref.check_en = 1'b1;
     repeat (4) @(posedge clk);
 
     phase_name = "IDCODE";
-    u_drv.scan_dr(32, '0);
-    if (u_drv.scan_tdo[31:0] !== IdcodeValue) error("IDCODE");
+    u_pins.u_drv.scan_dr(32, '0);
+    if (u_pins.u_drv.scan_tdo[31:0] !== IdcodeValue) error("IDCODE");
 
     phase_name = "WIR load and readback";
     check_ports("out of reset");
@@ -422,10 +367,10 @@ module herd_tam_tap_alone_tb
     begin
       logic [MaxBits-1:0] data_in;
       data_in = MaxBits'($urandom);
-      u_drv.scan_ir(IrW, MaxBits'(OpWdrScan));
-      u_drv.scan_dr(N_WRAPPERS + 8, data_in);
-      if (u_drv.scan_tdo[N_WRAPPERS+7:0] !== {data_in[7:0], N_WRAPPERS'(0)})
-        error($sformatf("WBY chain read 0x%0h", u_drv.scan_tdo[N_WRAPPERS+7:0]));
+      u_pins.u_drv.scan_ir(IrW, MaxBits'(OpWdrScan));
+      u_pins.u_drv.scan_dr(N_WRAPPERS + 8, data_in);
+      if (u_pins.u_drv.scan_tdo[N_WRAPPERS+7:0] !== {data_in[7:0], N_WRAPPERS'(0)})
+        error($sformatf("WBY chain read 0x%0h", u_pins.u_drv.scan_tdo[N_WRAPPERS+7:0]));
     end
 
     phase_name = "serial EXTEST";
@@ -436,25 +381,26 @@ module herd_tam_tap_alone_tb
     wir_scan(opcodes, 1'b1);
 
     phase_name = "TRST_N";
-    u_drv.scan_ir(IrW, MaxBits'(OpWirScan));
-    u_drv.goto_state(TAP_SHIFT_DR);
+    u_pins.u_drv.scan_ir(IrW, MaxBits'(OpWirScan));
+    u_pins.u_drv.goto_state(TAP_SHIFT_DR);
     begin
       logic tdo_bit;
-      repeat (5) u_drv.tck_cycle(1'b0, 1'b1, tdo_bit);
+      repeat (5) u_pins.u_drv.tck_cycle(1'b0, 1'b1, tdo_bit);
     end
-    u_drv.pulse_trst(3);
-    u_drv.idle_clocks(6);
+    u_pins.u_drv.pulse_trst(3);
+    u_pins.u_drv.idle_clocks(6);
     for (int tile = 0; tile < N_WRAPPERS; tile++) opcode_now[tile] = WirNormal;
     check_ports("after TRST_N");
-    u_drv.scan_dr(32, '0);
-    if (u_drv.scan_tdo[31:0] !== IdcodeValue) error("IDCODE after TRST_N");
+    u_pins.u_drv.scan_dr(32, '0);
+    if (u_pins.u_drv.scan_tdo[31:0] !== IdcodeValue) error("IDCODE after TRST_N");
     for (int tile = 0; tile < N_WRAPPERS; tile++) opcodes[tile] = WirBypass;
     wir_scan(opcodes, 1'b1);
     wir_scan(opcodes, 1'b1);
-    u_drv.scan_ir(IrW, MaxBits'(OpBypass));
-    u_drv.idle_clocks(10);
+    u_pins.u_drv.scan_ir(IrW, MaxBits'(OpBypass));
+    u_pins.u_drv.idle_clocks(10);
 
-    if (u_ref.mismatches != 0) error($sformatf("%0d mismatches with the model", u_ref.mismatches));
+    if (u_pins.u_ref.mismatches != 0)
+      error($sformatf("%0d mismatches with the model", u_pins.u_ref.mismatches));
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -71,12 +71,6 @@ module herd_tam_tap_chip_tb
   logic clk;
   logic rst_n;
 
-  logic tck;
-  logic tms;
-  logic tdi;
-  logic trst_n;
-  logic tdo;
-  logic tdo_oe;
   wsc_t tap_wsc;
   logic tap_wsi;
   logic tap_wso;
@@ -97,17 +91,6 @@ module herd_tam_tap_chip_tb
   logic [31:0] ctl_dat_w;
   logic [31:0] ctl_dat_r;
   logic [3:0] ctl_sel;
-
-  logic pat_cyc;
-  logic pat_stb;
-  logic pat_we;
-  logic pat_ack;
-  logic pat_err;
-  logic pat_stall;
-  logic [31:0] pat_adr;
-  logic [31:0] pat_dat_w;
-  logic [31:0] pat_dat_r;
-  logic [3:0] pat_sel;
 
   logic [TAM_W-1:0] eng_wpi;
   wpc_t [N_TILES-1:0] eng_wpc;
@@ -148,15 +131,15 @@ module herd_tam_tap_chip_tb
   // ---------------------------------------------------------------------------
   // The chip
   // ---------------------------------------------------------------------------
-  herd_tam_tap u_tap (
+  // The TAP between the tester and its reference model; its master drives
+  // the engine's control slave, its WSC port the engine's external WSC input.
+  tap_harness #(
+      .MAX_BITS    (MaxBits),
+      .IR_W        (IrW),
+      .IDCODE_VALUE(IdcodeValue)
+  ) u_pins (
       .clk          (clk),
       .rst_n        (rst_n),
-      .tck_i        (tck),
-      .tms_i        (tms),
-      .tdi_i        (tdi),
-      .trst_n_i     (trst_n),
-      .tdo_o        (tdo),
-      .tdo_oe_o     (tdo_oe),
       .wsc_o        (tap_wsc),
       .wsi_o        (tap_wsi),
       .wso_i        (tap_wso),
@@ -184,12 +167,14 @@ module herd_tam_tap_chip_tb
     else if (bsr_shift) pad_q <= bsr_si;
   end
 
-  herd_tam_engine #(
+  // Engine and pattern memory; the TAP's master drives the control slave.
+  chip_engine #(
       .N_TILES    (N_TILES),
       .TAM_W      (TAM_W),
       .CHAIN_LEN  (CHAIN_LEN),
-      .TAM_LATENCY(TAM_LATENCY)
-  ) u_engine (
+      .TAM_LATENCY(TAM_LATENCY),
+      .MEM_WORDS  (MemWords)
+  ) u_chip_engine (
       .clk        (clk),
       .rst_n      (rst_n),
       .ctl_cyc_i  (ctl_cyc),
@@ -202,16 +187,6 @@ module herd_tam_tap_chip_tb
       .ctl_ack_o  (ctl_ack),
       .ctl_err_o  (ctl_err),
       .ctl_stall_o(ctl_stall),
-      .pat_cyc_o  (pat_cyc),
-      .pat_stb_o  (pat_stb),
-      .pat_we_o   (pat_we),
-      .pat_adr_o  (pat_adr),
-      .pat_sel_o  (pat_sel),
-      .pat_dat_o  (pat_dat_w),
-      .pat_dat_i  (pat_dat_r),
-      .pat_ack_i  (pat_ack),
-      .pat_err_i  (pat_err),
-      .pat_stall_i(pat_stall),
       .wpi_o      (eng_wpi),
       .wpc_o      (eng_wpc),
       .wpo_i      (eng_wpo),
@@ -222,23 +197,6 @@ module herd_tam_tap_chip_tb
       .ext_wsi_i  (tap_wsi),
       .ext_wso_o  (tap_wso),
       .irq_o      (irq)
-  );
-
-  wb_pattern_mem #(
-      .WORDS(MemWords)
-  ) u_mem (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .cyc_i  (pat_cyc),
-      .stb_i  (pat_stb),
-      .we_i   (pat_we),
-      .adr_i  (pat_adr),
-      .sel_i  (pat_sel),
-      .dat_i  (pat_dat_w),
-      .dat_o  (pat_dat_r),
-      .ack_o  (pat_ack),
-      .err_o  (pat_err),
-      .stall_o(pat_stall)
   );
 
   // The tiles, with TAM latency flops on the return path only.
@@ -280,57 +238,6 @@ module herd_tam_tap_chip_tb
   for (genvar tile = 0; tile < N_TILES; tile++) begin : g_chip_in
     assign chip_in[tile] = {excl_in[tile], pi_val[tile], casc_in[tile]};
   end
-
-  // ---------------------------------------------------------------------------
-  // The tester and the TAP's reference model
-  // ---------------------------------------------------------------------------
-  tap_pin_driver #(
-      .MAX_BITS(MaxBits)
-  ) u_drv (
-      .clk     (clk),
-      .tck_o   (tck),
-      .tms_o   (tms),
-      .tdi_o   (tdi),
-      .trst_n_o(trst_n),
-      .tdo_i   (tdo),
-      .tdo_en_i(tdo_oe)
-  );
-
-  tap_ref_model #(
-      .IR_W        (IrW),
-      .IDCODE_VALUE(IdcodeValue)
-  ) u_ref (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .tck_i        (tck),
-      .tms_i        (tms),
-      .tdi_i        (tdi),
-      .trst_n_i     (trst_n),
-      .wso_i        (tap_wso),
-      .bsr_so_i     (pad_q),
-      .ctl_dat_i    (ctl_dat_r),
-      .ctl_ack_i    (ctl_ack),
-      .ctl_err_i    (ctl_err),
-      .ctl_stall_i  (ctl_stall),
-      .tdo_o        (tdo),
-      .tdo_oe_o     (tdo_oe),
-      .wsc_o        (tap_wsc),
-      .wsi_o        (tap_wsi),
-      .bsr_select_o (bsr_select),
-      .bsr_extest_o (bsr_extest),
-      .bsr_capture_o(bsr_capture),
-      .bsr_shift_o  (bsr_shift),
-      .bsr_update_o (bsr_update),
-      .bsr_si_o     (bsr_si),
-      .ctl_cyc_o    (ctl_cyc),
-      .ctl_stb_o    (ctl_stb),
-      .ctl_we_o     (ctl_we),
-      .ctl_adr_o    (ctl_adr),
-      .ctl_dat_o    (ctl_dat_w),
-      .ctl_sel_o    (ctl_sel),
-      // The state comparison is the unit test's; this bench checks the pins.
-      .dut_state_i  (4'h0)
-  );
 
   // ---------------------------------------------------------------------------
   // Monitors
@@ -394,9 +301,9 @@ module herd_tam_tap_chip_tb
   task automatic load_ir(input logic [IrW-1:0] opcode);
     if (ir_now != opcode) begin
       if (ir_now == OpCtlAccess && opcode != OpCtlAccess) ctl_flush();
-      u_drv.scan_ir(IrW, MaxBits'(opcode));
-      if (u_drv.scan_tdo[IrW-1:0] !== IrCapture)
-        error($sformatf("IR captured 0x%0h", u_drv.scan_tdo[IrW-1:0]));
+      u_pins.u_drv.scan_ir(IrW, MaxBits'(opcode));
+      if (u_pins.u_drv.scan_tdo[IrW-1:0] !== IrCapture)
+        error($sformatf("IR captured 0x%0h", u_pins.u_drv.scan_tdo[IrW-1:0]));
       ir_now = opcode;
     end
   endtask
@@ -407,8 +314,8 @@ module herd_tam_tap_chip_tb
     logic [CtlDrW-1:0] cap;
     load_ir(OpCtlAccess);
     request = {wdata, adr, 4'hF, write, req};
-    u_drv.scan_dr(CtlDrW, MaxBits'(request));
-    cap = u_drv.scan_tdo[CtlDrW-1:0];
+    u_pins.u_drv.scan_dr(CtlDrW, MaxBits'(request));
+    cap = u_pins.u_drv.scan_tdo[CtlDrW-1:0];
     ctl_scans++;
     last_rdata = cap[45:14];
     if (pending) begin
@@ -458,11 +365,11 @@ module herd_tam_tap_chip_tb
 
   task automatic wir_scan(input int length, input bit check);
     load_ir(OpWirScan);
-    u_drv.scan_dr(length, scan_din);
-    if (check && ((u_drv.scan_tdo ^ scan_exp) & scan_exp_mask) != 0)
+    u_pins.u_drv.scan_dr(length, scan_din);
+    if (check && ((u_pins.u_drv.scan_tdo ^ scan_exp) & scan_exp_mask) != 0)
       error($sformatf(
             "WIR readback through the TAP: 0x%0h, expected 0x%0h (%0d bits)",
-            u_drv.scan_tdo[127:0],
+            u_pins.u_drv.scan_tdo[127:0],
             scan_exp[127:0],
             length
             ));
@@ -473,11 +380,12 @@ module herd_tam_tap_chip_tb
   task automatic trst_in_scan(input int at_bit);
     logic tdo_bit;
     load_ir(OpWirScan);
-    u_drv.goto_state(TAP_SHIFT_DR);
-    for (int shift = 0; shift < at_bit; shift++) u_drv.tck_cycle(1'b0, scan_din[shift], tdo_bit);
+    u_pins.u_drv.goto_state(TAP_SHIFT_DR);
+    for (int shift = 0; shift < at_bit; shift++)
+      u_pins.u_drv.tck_cycle(1'b0, scan_din[shift], tdo_bit);
     wrstn_low_clocks = 0;
-    u_drv.pulse_trst(3);
-    u_drv.idle_clocks(6);
+    u_pins.u_drv.pulse_trst(3);
+    u_pins.u_drv.idle_clocks(6);
     ir_now = OpIdcode;
     if (wrstn_low_clocks < 2)
       error($sformatf("WRSTN low for %0d clocks at the wrappers after TRST_N", wrstn_low_clocks));
@@ -565,8 +473,8 @@ module herd_tam_tap_chip_tb
         end
         C_CHAIN: chain_len[arg[0]] = 16'(arg[1]);
         C_PHASE: begin
-          u_drv.phase_min = int'(arg[0]);
-          u_drv.phase_max = int'(arg[1]);
+          u_pins.u_drv.phase_min = int'(arg[0]);
+          u_pins.u_drv.phase_max = int'(arg[1]);
         end
         C_FAULTCLR: u_tiles.clear_faults();
         C_FAULT: begin
@@ -575,9 +483,10 @@ module herd_tam_tap_chip_tb
         end
         C_IDCODE: begin
           load_ir(OpIdcode);
-          u_drv.scan_dr(32, '0);
-          if (u_drv.scan_tdo[31:0] !== IdcodeValue)
-            error($sformatf("IDCODE 0x%08h, expected 0x%08h", u_drv.scan_tdo[31:0], IdcodeValue));
+          u_pins.u_drv.scan_dr(32, '0);
+          if (u_pins.u_drv.scan_tdo[31:0] !== IdcodeValue)
+            error($sformatf(
+                  "IDCODE 0x%08h, expected 0x%08h", u_pins.u_drv.scan_tdo[31:0], IdcodeValue));
         end
         C_CTLWR: ctl_write(arg[0][7:0], arg[1]);
         C_CTLRD: ctl_read(arg[0][7:0], arg[1], arg[2]);
@@ -608,7 +517,7 @@ module herd_tam_tap_chip_tb
         C_TRSTSCAN: trst_in_scan(int'(arg[0]));
         C_MODESET: mode_expected[arg[0]] = tile_mode_e'(arg[1]);
         C_MODECHK: check_modes(int'(arg[0]));
-        C_WAIT: u_drv.idle_clocks(int'(arg[0]));
+        C_WAIT: u_pins.u_drv.idle_clocks(int'(arg[0]));
         C_PRINT:
         $display(
             "INFO: cmd %0d at clock %0d, %0d CTL_ACCESS scans so far", arg[0], clk_edges, ctl_scans
@@ -642,18 +551,17 @@ module herd_tam_tap_chip_tb
     end
     for (int i = 0; i < 5 * ScriptCmds; i++) script[i] = 'x;
     $readmemh({rundir, "/script.hex"}, script);
-    u_mem.base = 32'h0;
-    u_mem.load({rundir, "/mem.hex"});
+    u_chip_engine.load_image({rundir, "/mem.hex"});
     #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    u_ref.check_en = 1'b1;
+    u_pins.u_ref.check_en = 1'b1;
     repeat (4) @(posedge clk);
     run_script();
-    if (u_ref.mismatches != 0)
-      error($sformatf("%0d mismatches with the TAP model", u_ref.mismatches));
+    if (u_pins.u_ref.mismatches != 0)
+      error($sformatf("%0d mismatches with the TAP model", u_pins.u_ref.mismatches));
     $display("INFO: %0d clocks, %0d TCK cycles, %0d CTL_ACCESS scans", clk_edges,
-             u_drv.tck_rise_count, ctl_scans);
+             u_pins.u_drv.tck_rise_count, ctl_scans);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

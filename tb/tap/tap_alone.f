@@ -11,4 +11,5 @@ rtl/herd_tam_tap.sv
 tb/tap/tap_tb_pkg.sv
 tb/tap/tap_pin_driver.sv
 tb/tap/tap_ref_model.sv
+tb/common/tap_harness.sv
 tb/tap/herd_tam_tap_alone_tb.sv

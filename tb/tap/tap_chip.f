@@ -20,7 +20,9 @@ tb/top/tile_model.sv
 tb/top/tam_pipe.sv
 tb/top/cascade_ring.sv
 tb/top/chip_tiles.sv
+tb/top/chip_engine.sv
 tb/tap/tap_tb_pkg.sv
 tb/tap/tap_pin_driver.sv
 tb/tap/tap_ref_model.sv
+tb/common/tap_harness.sv
 tb/tap/herd_tam_tap_chip_tb.sv
