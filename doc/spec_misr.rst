@@ -387,12 +387,17 @@ edge.
   OUTLIER_MAP, MAJ_VALUE, VOTE, ANALYSED, MAJORITY, NO_MAJORITY) clear; the
   state becomes ARMED. The first compacted slot can have its sample edge at
   E0 + 2.
-- STOP accepted at Es while ARMED: the stop is taken at X = Es + 1; a slot
-  sampled at X is not compacted. STOP in any other state does nothing.
+- STOP accepted at Es: it acts when the state is ARMED in the clock after
+  the accept, and the stop is taken at X = Es + 1; a slot sampled at X is
+  not compacted. A STOP accepted at the ARM's command edge E0 + 1 therefore
+  ends the compaction at E0 + 2 with no slot compacted. In any other state
+  STOP does nothing.
 - Count end (SHIFT_COUNT not 0): the compaction of the slot that makes
   SLOT_COUNT equal SHIFT_COUNT ends the compaction at its sample edge X; that
   slot is compacted, later ones are not. A stop taken at the same edge wins
   (the slot is not compacted, BY_COUNT is 0). SHIFT_COUNT 0 means STOP only.
+- A refused command's error bit is set at its accept edge; ERROR.STROBE and
+  SLOT_COUNT change at the sample edge A of the slot concerned.
 - At X the state becomes DRAIN; at X + 2, when the last compacted slot
   (sampled at X or earlier) is written, COMPACT_END and IRQ_STATUS.DONE are
   set, BY_COUNT tells the count end from a STOP, and the state becomes

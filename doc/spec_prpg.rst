@@ -565,7 +565,11 @@ covers this for any ``TAM_LATENCY`` split, since the engine's run ends
 ``TAM_LATENCY + 3`` edges after its last issue). Where the engine brings no
 such signal to a pin, tie ``eng_busy_i`` to 0: the PRPG then sees only the
 strobes on its input, and software must read the engine's STATUS.RUN_BUSY as
-0 before it starts the PRPG.
+0 before it starts the PRPG. Tied to 0, the START check protects the accept
+clock only: a START in a clock of an engine run that carries no strobe (the
+prefill window, an inactive tile's slot, a stall, the drain) is accepted,
+the engine's later strobes are dropped with ERROR.COLLISION, and that engine
+run's results are void with no error on the engine's side.
 
 .. list-table::
    :header-rows: 1

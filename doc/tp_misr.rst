@@ -58,8 +58,10 @@ the testbench applies each clock 1 ns after the rising edge and compares
 at the falling edge: ACK, ERR and STALL in every clock, ``irq_o`` in every
 clock not marked unsure, read data under the model's mask. WPO carries
 random values in every clock and on every tile, so a sample a clock early
-or late, or from the wrong tile, changes a signature. Idle request lines
-carry junk; address bits 1:0 are random. ``steps.txt`` names each step.
+or late, or from the wrong tile, changes a signature; with ``x_wpo`` in
+the case the model also writes ``xmask.hex`` and the testbench drives
+those bits X in Icarus. Idle request lines carry junk; address bits 1:0
+are random. ``steps.txt`` names each step.
 
 ``tb/misr/herd_tam_misr_chip_tb.sv`` (chip level): engine, ``tam_pipe``
 flops, the PRPG (``USE_PRPG``), N_TILES wrappers around
@@ -166,6 +168,33 @@ Tests
        sweep 1, in sweep 2, in the analysis end clock, with a read's ACK due:
        ACK, ERR, STALL and ``irq_o`` low at once; every register at its reset
        value, every signature 0; the next compaction and analysis correct
+   * - ``misr_bus``, ``_n4``
+     - (16, 8, W 32, L 1), (4, 3, W 16, L 3)
+     - requests with STB and no CYC (and, in an ACK clock, CYC and no STB)
+       to CTRL, ERROR, SIG_INDEX, every RW register, a read-only and an
+       unmapped offset: no ACK, no ERR, no stall, nothing changes; the same
+       in the clock after an accept and in the window's stall clock; four
+       compactions and analyses with such requests in every idle clock;
+       ``rst_n`` low in the stall clock
+   * - ``misr_edges``, ``_n4``
+     - (16, 8, W 32, L 0), (4, 8, W 24, L 3)
+     - STOP accepted at the ARM's command edge E0 + 1 (the start-pulse
+       clock: the stop is taken at E0 + 2, nothing is compacted, the
+       compaction ends), at E0 + 2 and E0 + 3; STOP accepted at a count
+       end's stop edge, one and two edges later (nothing changes, BY_COUNT
+       stays 1); SIG_VALUE read at E0 + 1 to E0 + 4 across an ARM with a new
+       SEED, for a tile written before and one not; rule breaks of inactive
+       tiles only (two in one clock, one in consecutive clocks: ERROR.STROBE)
+       and inactive tiles in turn beside active ones (no error)
+   * - ``misr_xlanes``, ``_n37``, ``_n4_w1``
+     - (16, 8, W 32, L 2), (37, 4, W 16, L 3), (4, 1, W 24, L 1)
+     - known-unknown lanes: the model writes ``xmask.hex``, every WPO bit
+       it does not sample (all lanes of every tile in every clock but the
+       LANE_MASK lanes of a compacted slot); Icarus drives X there, so a
+       sample from a masked lane, another tile or another clock leaves an X
+       in a signature (Verilator, two-state, keeps the random value);
+       random and beat-protocol rounds with partial, single, empty and full
+       lane masks, STOP and count ends, the analyses
    * - ``misr_chip``
      - 16 tiles, ``TAM_W`` 8, ``CHAIN_LEN`` 256, PRPG (its stage the only
        TAM flop), W 32, ``MISR_LATENCY`` 0
@@ -195,12 +224,13 @@ Not covered
 - The exact edge at which a refused command or a TAM rule break sets its
   error bit (the chapter does not state it), and so the race of those
   events with a write-one-to-clear of ERROR in the same clock.
-- A STOP accepted in the ARM's start-pulse clock, and a STOP accepted at the
-  edge of a count end (the chapter's "while ARMED" can be read at the accept
-  or the command edge).
-- Two consecutive shift slots of an inactive tile, and two shift slots of
-  inactive tiles only, in one clock (whether they break the compaction rule
-  depends on a reading of the rule).
+- Other readings of two points the chapter leaves open: ``misr_edges``
+  checks the model's, that a STOP acts when the MISR is ARMED in the clock
+  after its accept
+  (so a STOP accepted at the ARM's command edge ends the compaction), and
+  the compaction rule holds for every shift slot, active or not (two
+  inactive tiles in one clock, or one in consecutive clocks, set
+  ERROR.STROBE).
 - A reset exactly at an accept edge, and ``irq_o`` during the reset
   synchroniser's two release clocks beyond being low.
 - At chip level, faults outside a tile's scan chains and logic (WBR cells,

@@ -13,7 +13,8 @@ examples, the vote examples and the RAM sizes under the 4,096-bit limit.
 --case writes, for $readmemh, at unit level: stim.hex (every clock's inputs
 of the MISR: reset, control slave request, WPC strobes, WPO), exp.hex (every
 clock's expected outputs: ACK, ERR, STALL, IRQ and read data under a mask,
-from the clock-accurate model below) and meta.hex; at chip level: script.hex
+from the clock-accurate model below), meta.hex and, for a case with x_wpo,
+xmask.hex (the WPO bits the model never samples); at chip level: script.hex
 (the chip testbench's command stream) and mem.hex (the engine's pattern
 memory); and, for people, steps.txt or script.txt and expected.txt.
 Standard library only.
@@ -746,13 +747,21 @@ class UnitBench:
         self.last_info = {}
         self.events = []
         self.pending_mask = 0xFFFFFFFF
+        # Idle clocks drive STB without CYC (or CYC without STB in an ACK
+        # clock) with a random request: the slave must ignore them.
+        self.ghost_idle = False
+        # WPO bits the model never samples are unknown (xmask.hex): every
+        # bit of every tile in every clock but the lanes of LANE_MASK of a
+        # compacted slot.
+        self.x_wpo = bool(case.get("x_wpo", 0))
+        self.xmask = []
 
     # -- one clock ------------------------------------------------------------
     def note(self, text):
         self.step_id += 1
         self.steps.append(text)
 
-    def tick(self, req=None):
+    def tick(self, req=None, ghost=None):
         p = self.p
         n = self.clock
         if n >= self.MAX_CLOCKS:
@@ -765,6 +774,13 @@ class UnitBench:
         if req is not None:
             we, adr, dat, sel = req
             cyc, stb = 1, 1
+        elif ghost is not None or self.ghost_idle:
+            if ghost is None:
+                ghost = (self.rng.getrandbits(1), self.rng.getrandbits(8),
+                         self.rng.getrandbits(32), self.rng.getrandbits(4))
+            we, adr, dat, sel = ghost
+            # Never both: in the clock of an ACK the master holds CYC.
+            cyc, stb = (1, 0) if self.ack_clock == n else (0, 1)
         else:
             # Idle request lines carry junk the slave must ignore.
             we = self.rng.getrandbits(1)
@@ -811,6 +827,12 @@ class UnitBench:
                                 "wpc": wpc, "wpo": wpo})
         if info.get("compacted"):
             self.compacted += 1
+        if self.x_wpo:
+            xmask = (1 << (p.n_tiles * p.tam_w)) - 1
+            if info.get("compacted"):
+                tile, _ = info["compacted"]
+                xmask &= ~(self.model.lane_mask_l << (p.tam_w * tile))
+            self.xmask.append(xmask)
         self.last_info = info
         for key in ("armed", "compaction_end", "compact_end", "analysis_end"):
             if key in info:
@@ -823,6 +845,13 @@ class UnitBench:
     def idle(self, clocks=1):
         for _ in range(clocks):
             self.tick()
+
+    def ghost(self, we, offset, data=0, sel=0xF):
+        """One clock of a request with STB and no CYC: not accepted."""
+        adr = (offset & 0xFC) | self.rng.getrandbits(2)
+        info = self.tick(ghost=(we, adr, data & 0xFFFFFFFF, sel))
+        if info["accepted"]:
+            sys.exit("model self-check: a request without CYC was accepted")
 
     # -- control slave ----------------------------------------------------------
     def access(self, we, offset, data=0, sel=0xF, mask=0xFFFFFFFF, expect=None):
@@ -1043,7 +1072,12 @@ class UnitBench:
             out.write("\n".join(f"{w:024x}" for w in self.exp) + "\n")
         with open(os.path.join(out_dir, "meta.hex"), "w") as out:
             out.write(f"{len(self.stim):08x}\n{p.config_word:08x}\n"
-                      f"{self.reads_checked:08x}\n{self.compacted:08x}\n")
+                      f"{self.reads_checked:08x}\n{self.compacted:08x}\n"
+                      f"{1 if self.x_wpo else 0:08x}\n")
+        if self.x_wpo:
+            digits = ceil_div(p.n_tiles * p.tam_w, 4)
+            with open(os.path.join(out_dir, "xmask.hex"), "w") as out:
+                out.write("\n".join(f"{w:0{digits}x}" for w in self.xmask) + "\n")
         with open(os.path.join(out_dir, "steps.txt"), "w") as out:
             for index, text in enumerate(self.steps):
                 out.write(f"{index:5d} {text}\n")
@@ -1927,9 +1961,241 @@ def unit_reset(b):
     b.rd_all("after the reset with a read in flight")
 
 
+def unit_bus(b):
+    """Control slave corners: a request with STB and no CYC (and, in the
+    clock of an ACK, CYC with no STB) to every kind of register is ignored,
+    in idle clocks, after an accept and in the window's stall clock; whole
+    compactions and analyses with such requests in every idle clock; rst_n
+    low in the stall clock."""
+    p, rng = b.p, b.rng
+    b.start()
+    b.note("ERROR.ANALYSE_EMPTY set, a mask programmed")
+    b.wr("CTRL", CTRL_ANALYSE)
+    b.idle(3)
+    b.program(seed=rng.getrandbits(p.sig_w), mask=p.all_tiles, lanes=p.lanes,
+              count=0)
+    b.rd_all("before the requests without CYC")
+    ghosts = [(1, REG["CTRL"], CTRL_ARM), (1, REG["CTRL"], CTRL_ANALYSE),
+              (1, REG["ERROR"], ERR_ALL), (1, REG["SIG_INDEX"], 5),
+              (1, REG["IRQ_EN"], 7), (1, REG["SEED"], rng.getrandbits(32)),
+              (1, REG["GOLDEN"], rng.getrandbits(32)), (1, REG["SHIFT_COUNT"], 3),
+              (1, REG["MODE"], MODE_AUTO), (1, REG["TILE_MASK0"], 0),
+              (1, REG["TILE_MASK1"], 0), (1, REG["LANE_MASK"], 0),
+              (1, REG["IRQ_STATUS"], 7), (0, REG["ID"], 0),
+              (0, REG["SIG_VALUE"], 0), (0, 0x80, 0), (1, 0xFC, 0)]
+    b.note("requests without CYC in idle clocks")
+    for we, offset, data in ghosts:
+        b.ghost(we, offset, data)
+        b.idle(rng.randint(0, 2))
+    b.rd_all("after the requests without CYC: nothing changed")
+    b.rd("ERROR", expect=ERR_ANALYSE_EMPTY)
+    b.rd("STATUS", expect=0)
+    b.note("CYC without STB after an accept, and in the stall clock")
+    for we, offset, data in ghosts:
+        b.rd("STATUS")
+        b.ghost(we, offset, data)
+        b.wr("SIG_INDEX", rng.randrange(p.n_tiles))
+        b.ghost(we, offset, data)
+        b.ghost(we, offset, data)
+        b.rd("SIG_VALUE")
+    b.rd_all("after the requests in ACK and stall clocks: nothing changed")
+    b.rd("ERROR", expect=ERR_ANALYSE_EMPTY)
+    b.ghost_idle = True
+    styles = ("rr", "random", "rr_gap", "rr")
+    for index, style in enumerate(styles):
+        compaction_round(b, f"requests without CYC in every idle clock ({index})",
+                         style, auto=index % 2 == 0, analyse=True)
+    b.ghost_idle = False
+    b.note("rst_n low in the window's stall clock")
+    b.wr("SIG_INDEX", 1)
+    b.reset(1)
+    for name in REG:
+        b.rd(name, expect={"ID": ID_VALUE, "CONFIG": p.config_word,
+                           "LANE_MASK": p.lanes}.get(name, 0))
+    b.check_sigs([0] * p.n_tiles)
+    compaction_round(b, "after the reset in the stall clock", "rr",
+                     count_end=True, auto=True, analyse=True)
+
+
+def rule_round(b, note, plan, active, expect_error, slots, seed):
+    """ARM, the strobes of plan [(clock offset, tile, strobe, compacted)]
+    from the first sample edge's strobe clock plus one, then ERROR, STOP,
+    every signature and the results."""
+    p, rng = b.p, b.rng
+    b.note(note)
+    b.wr("ERROR", ERR_ALL)
+    b.program(seed=seed, mask=active, lanes=p.lanes, count=0)
+    e0 = b.arm()
+    start = max(b.clock, e0 + 2 - p.latency) + 1
+    streams = [[] for _ in range(p.n_tiles)]
+    for offset, tile, strobe, taken in plan:
+        value = rng.getrandbits(p.tam_w)
+        b.put(start + offset, tile, strobe, value)
+        if taken:
+            streams[tile].append(value)
+    last = max(offset for offset, _, _, _ in plan)
+    b.idle(start + last + p.latency + 6 - b.clock)
+    b.rd("ERROR", expect=ERR_STROBE if expect_error else 0)
+    b.wr("CTRL", CTRL_STOP)
+    b.wait_idle()
+    sigs = expected_sigs(b, seed, p.lanes, streams, active)
+    b.expect_state(sigs=sigs, slots=slots)
+    b.check_sigs(sigs)
+    b.results(f"{note}: results")
+
+
+def unit_edges(b):
+    """Edges the other tests leave open: STOP accepted at the ARM's command
+    edge (in the start-pulse clock) and one edge later; STOP accepted at a
+    count end's stop edge and in the drain; the window at the ARM edge for
+    a tile written before and one not; rule breaks of inactive tiles only."""
+    p, rng = b.p, b.rng
+    lat = p.latency
+    n_tiles = p.n_tiles
+    b.start()
+    b.wr("IRQ_EN", IRQ_DONE)
+    for gap in (0, 1, 2):
+        seed = rng.getrandbits(p.sig_w)
+        b.note(f"STOP accepted {gap + 1} edge(s) after the ARM accept E0")
+        b.wr("IRQ_STATUS", IRQ_DONE)
+        b.program(seed=seed, mask=p.all_tiles, lanes=p.lanes, count=0)
+        e0 = b.clock + 4
+        stop_x = e0 + gap + 2
+        streams = [[] for _ in range(n_tiles)]
+        for offset in range(2, 7):
+            tile = (offset - 2) % n_tiles
+            value = rng.getrandbits(p.tam_w)
+            if e0 + offset < stop_x:
+                streams[tile].append(value)
+            b.put(e0 + offset - lat, tile, WPC_SHIFT, value)
+        b.idle(e0 - b.clock)
+        if b.arm() != e0:
+            sys.exit("ARM not at the planned edge")
+        b.idle(gap)
+        if b.wr("CTRL", CTRL_STOP) != e0 + gap + 1:
+            sys.exit("STOP not at the planned edge")
+        for _ in range(5):
+            b.rd("STATUS")
+        b.rd("IRQ_STATUS")
+        b.wait_idle()
+        sigs = expected_sigs(b, seed, p.lanes, streams, p.all_tiles)
+        compacted = sum(len(stream) for stream in streams)
+        b.expect_state(sigs=sigs, slots=compacted)
+        if b.model.compact_end != 1 or b.model.by_count != 0:
+            sys.exit("model self-check: STOP after ARM did not end the compaction")
+        b.check_sigs(sigs)
+        b.results(f"STOP {gap + 1} edge(s) after ARM: results")
+
+    for offset in (0, 1, 2):
+        seed = rng.getrandbits(p.sig_w)
+        count = 3
+        b.note(f"count end at X, STOP accepted at X + {offset}")
+        b.program(seed=seed, mask=p.all_tiles, lanes=p.lanes, count=count)
+        b.arm()
+        first = b.clock + 4
+        stop_x = first + count - 1
+        streams = [[] for _ in range(n_tiles)]
+        for index in range(count + 3):
+            tile = index % n_tiles
+            value = rng.getrandbits(p.tam_w)
+            if index < count:
+                streams[tile].append(value)
+            b.put(first + index - lat, tile, WPC_SHIFT, value)
+        b.idle(stop_x + offset - b.clock)
+        if b.wr("CTRL", CTRL_STOP) != stop_x + offset:
+            sys.exit("STOP not at the planned edge")
+        b.wait_idle()
+        sigs = expected_sigs(b, seed, p.lanes, streams, p.all_tiles)
+        b.expect_state(sigs=sigs, slots=count)
+        if b.model.by_count != 1:
+            sys.exit("model self-check: a STOP after the count end changed BY_COUNT")
+        b.check_sigs(sigs)
+        b.results(f"count end, STOP at X + {offset}: results")
+
+    b.note("window at the ARM edge: a tile not written before, a tile written")
+    unwritten = rng.randrange(n_tiles)
+    written = (unwritten + 1 + rng.randrange(n_tiles - 1)) % n_tiles
+    seed = rng.getrandbits(p.sig_w)
+    mask = p.all_tiles & ~(1 << unwritten)
+    b.program(seed=seed, mask=mask, lanes=p.lanes, count=0)
+    e0 = b.arm()
+    start = max(b.clock, e0 + 2 - lat)
+    end, streams = b.round_robin(start, 2, 1, p.all_tiles, random_data(b))
+    b.run_until(end + lat + 2)
+    b.wr("CTRL", CTRL_STOP)
+    b.wait_idle()
+    before = expected_sigs(b, seed, p.lanes, streams, mask)
+    b.expect_state(sigs=before)
+    for tile in (unwritten, written):
+        new_seed = rng.getrandbits(p.sig_w)
+        while new_seed in (seed, before[tile]):
+            new_seed = rng.getrandbits(p.sig_w)
+        b.note(f"window on tile {tile} across ARM with a new seed")
+        b.wr("SEED", new_seed)
+        b.wr("SIG_INDEX", tile)
+        b.idle(1)
+        b.arm()
+        for _ in range(4):
+            b.rd("SIG_VALUE")
+        b.wr("CTRL", CTRL_STOP)
+        b.wait_idle()
+        b.expect_state(sigs=[new_seed] * n_tiles)
+        # Back to the first run's signatures for the next tile.
+        b.program(seed=seed, mask=mask, lanes=p.lanes, count=0)
+        e0 = b.arm()
+        start = max(b.clock, e0 + 2 - lat)
+        end, streams = b.round_robin(start, 2, 1, p.all_tiles, random_data(b))
+        b.run_until(end + lat + 2)
+        b.wr("CTRL", CTRL_STOP)
+        b.wait_idle()
+        before = expected_sigs(b, seed, p.lanes, streams, mask)
+        b.expect_state(sigs=before)
+
+    sh = WPC_SHIFT
+    first_inactive, last_inactive = n_tiles - 2, n_tiles - 1
+    active = p.all_tiles & ~(0b11 << first_inactive)
+    seed = rng.getrandbits(p.sig_w)
+    rule_round(b, "two inactive tiles shift in one clock",
+               [(0, 0, sh, True), (2, first_inactive, sh, False),
+                (2, last_inactive, sh, False), (4, 1, sh, True)],
+               active, True, 2, seed)
+    rule_round(b, "one inactive tile in consecutive clocks",
+               [(0, 0, sh, True), (2, first_inactive, sh, False),
+                (3, first_inactive, sh, False), (5, 1, sh, True)],
+               active, True, 2, seed)
+    rule_round(b, "an inactive tile, then an active tile in the next clock",
+               [(0, first_inactive, sh, False), (1, 0, sh, True),
+                (2, last_inactive, sh, False), (3, 1, sh, True)],
+               active, False, 2, seed)
+    rule_round(b, "inactive tiles in turn, one a clock",
+               [(0, first_inactive, sh, False), (1, last_inactive, sh, False),
+                (2, first_inactive, sh, False), (4, 0, sh, True)],
+               active, False, 1, seed)
+
+
+def unit_xlanes(b):
+    """Known-unknown lanes: every WPO bit the chapter says is not sampled
+    is unknown (xmask.hex; Icarus drives X there, Verilator the random
+    value), so a sample from a masked lane, another tile or another clock
+    spoils a signature; random and beat-protocol rounds with partial,
+    single and empty lane masks, STOP and count ends, the analyses."""
+    p, rng = b.p, b.rng
+    b.start()
+    styles = ("rr", "random", "rr_gap")
+    for index in range(b.case.get("rounds", 9)):
+        lanes = (rng.getrandbits(p.tam_w), 1 << rng.randrange(p.tam_w),
+                 p.lanes & ~(1 << rng.randrange(p.tam_w)))[index % 3]
+        compaction_round(b, f"unknown lanes round {index}", styles[index % 3],
+                         lanes=lanes)
+    compaction_round(b, "no lane", "rr", lanes=0, analyse=True)
+    compaction_round(b, "all lanes, unknown elsewhere", "random", lanes=p.lanes,
+                     strobe_all=True)
+
+
 UNIT_TESTS = {"sig": unit_sig, "rmw": unit_rmw, "vote": unit_vote,
               "sweep": unit_sweep, "count": unit_count, "regs": unit_regs,
-              "strobe": unit_strobe, "reset": unit_reset}
+              "strobe": unit_strobe, "reset": unit_reset, "bus": unit_bus,
+              "edges": unit_edges, "xlanes": unit_xlanes}
 
 
 # ---------------------------------------------------------------------------

@@ -1,7 +1,8 @@
 // Unit testbench of herd_tam_misr: replays, clock by clock, the inputs the
 // reference model wrote into +rundir (reset, control slave requests, WPC
-// strobes, WPO of every tile) and compares the outputs of every clock (ACK,
-// ERR, STALL, IRQ, read data under the model's mask) with the model's.
+// strobes, WPO of every tile, the WPO bits to drive unknown) and compares the
+// outputs of every clock (ACK, ERR, STALL, IRQ, read data under the model's
+// mask) with the model's.
 module tb_misr
   import herd_tam_pkg::*;
 #(
@@ -71,7 +72,11 @@ module tb_misr
 
   logic [StimW-1:0] stim[CLOCKS];
   logic [ExpW-1:0] expected[CLOCKS];
-  logic [31:0] meta[4];
+  // WPO bits the model never samples: unknown in Icarus when the case asks
+  // for it; Verilator is two-state and keeps the random value there.
+  logic [WpoBits-1:0] xmask[CLOCKS];
+  logic use_xmask;
+  logic [31:0] meta[5];
   string rundir;
   int errors = 0;
   int clocks_checked = 0;
@@ -88,8 +93,11 @@ module tb_misr
     forever #5 clk = ~clk;
   end
 
-  task automatic apply(input logic [StimW-1:0] word);
-    wpo       = word[WpoBits-1:0];
+  task automatic apply(input logic [StimW-1:0] word, input logic [WpoBits-1:0] unknown);
+    wpo = word[WpoBits-1:0];
+`ifndef VERILATOR
+    if (use_xmask) wpo = (word[WpoBits-1:0] & ~unknown) | ({WpoBits{1'bx}} & unknown);
+`endif
     wpc_bits  = word[WpoBits+:WpcBits];
     ctl_sel   = word[BusBase+:4];
     ctl_dat_w = word[BusBase+4+:32];
@@ -159,9 +167,9 @@ module tb_misr
       $display("TEST FAILED: no +rundir");
       $fatal(1, "no rundir");
     end
-    for (int i = 0; i < 4; i++) meta[i] = 'x;
+    for (int i = 0; i < 5; i++) meta[i] = 'x;
     $readmemh({rundir, "/meta.hex"}, meta);
-    if ($isunknown(meta[0]) || $isunknown(meta[1])) begin
+    if ($isunknown(meta[0]) || $isunknown(meta[1]) || $isunknown(meta[4])) begin
       $display("TEST FAILED: meta.hex missing or short in %s", rundir);
       $fatal(1, "no input files");
     end
@@ -176,6 +184,16 @@ module tb_misr
     end
     $readmemh({rundir, "/stim.hex"}, stim, 0, count - 1);
     $readmemh({rundir, "/exp.hex"}, expected, 0, count - 1);
+    use_xmask = (meta[4] == 32'd1);
+    if (use_xmask) begin : read_xmask
+      logic [WpoBits-1:0] last_xmask;
+      $readmemh({rundir, "/xmask.hex"}, xmask, 0, count - 1);
+      last_xmask = xmask[count-1];
+      if ($isunknown(last_xmask)) begin
+        $display("TEST FAILED: xmask.hex shorter than %0d clocks", count);
+        $fatal(1, "short xmask file");
+      end
+    end
     // Copied first: Icarus misjudges $isunknown of a word picked by a
     // variable index at some widths.
     last_stim = stim[count-1];
@@ -185,7 +203,7 @@ module tb_misr
       $fatal(1, "short input files");
     end
     for (int clock = 0; clock < count; clock++) begin
-      #1 apply(stim[clock]);
+      #1 apply(stim[clock], use_xmask ? xmask[clock] : '0);
       #4 check(clock);
       @(posedge clk);
     end
