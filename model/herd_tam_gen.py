@@ -2029,7 +2029,10 @@ def bypass_runs(bench):
     of every run."""
     n_tiles = bench.params.n_tiles
     kinds = [model.OP_BYPASS, 0x9, model.OP_NORMAL, model.OP_ISOLATE]
-    mask = bench.all_tiles & ~((1 << 5) | (1 << (n_tiles - 6)))
+    # Two tiles sit out every run, one low and one high in the order; at
+    # the default size tiles 5 and 10, at the smallest tiles 1 and 2.
+    left_out = (5, n_tiles - 6) if n_tiles >= 12 else (1, n_tiles - 2)
+    mask = bench.all_tiles & ~((1 << left_out[0]) | (1 << left_out[1]))
     updates = 0
     for rnd, shift in enumerate((0, 2, 0)):
         opcodes = [kinds[(tile + shift) % len(kinds)] for tile in range(n_tiles)]
