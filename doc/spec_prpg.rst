@@ -776,16 +776,28 @@ Bound assertions
 ``sva/herd_tam_prpg_sva.sv`` is bound into ``herd_tam_prpg`` for Verilator
 runs. Control slave: no ACK or ERR without an accepted request one clock
 earlier, ACK and ERR exclusive, ``ctl_stall_o`` 0, sticky error bits stay set
-until written with one. TAM: at most one tile's WPC in a clock whenever the
-input had at most one the clock before, and always while the PRPG owns the
-stage; at most one strobe of a tile in a clock while owned, and never update;
-after a forward edge the outputs equal the inputs of the clock before; after
-an own edge ``wpc_o`` carries no engine strobe (it equals the slot's strobe);
-``wpi_o`` changes on an own edge only at a shift beat's first slot; no own
-strobe outside BUSY; no own strobe at or after an abort edge or after the
-end edge until the next START; each active tile exactly one strobe in every
-beat of a run; the end edge exactly ``N_TILES x P x (L + 1) + 2`` edges after
-a completed run's E0; the LFSR never zero.
+until written with one. TAM, stage: at most one tile's WPC in a clock
+whenever the input had at most one the clock before, and always while the
+PRPG owns the stage; at most one strobe of a tile in a clock while owned,
+and never update; after a forward edge the outputs equal the inputs of the
+clock before; after an own edge ``wpc_o`` equals the strobe of the
+sequencer's slot. Beat protocol, against a run model of the checker's own,
+which latches TILE_MASK, SHIFT_BEATS and PAT_COUNT from the register file at
+the start pulse and counts slot, beat and pattern from The run and Timing
+without reading the sequencer: after each issue edge ``wpc_o`` is exactly
+the slot's strobe (shift for the slot's tile in shift beats 0 to L - 1,
+capture in beat L, none for a tile outside the mask, never update); after
+every other edge the stage forwards the engine's TAM of the clock before, so
+there is no own strobe outside a run; ``wpi_o`` changes only at a shift
+beat's first slot, where it takes the phase shifter's value; the sequencer
+issues exactly at the model's issue edges; no own strobe at or after an
+abort edge or after the end edge until the next START; BUSY is high from the
+start pulse to the end clock; the run ends after the last slot or at the
+abort edge. Reset: every strobe and WPI 0 while ``rst_n`` or the
+synchronised reset is low; from the release to the first START the stage
+only forwards. The end edge exactly ``N_TILES x P x (L + 1) + 2`` edges
+after a completed run's E0, for every legal run; RUN_CYCLES after the end
+equals the edges from E0 to it, saturated at 2^32 - 1; the LFSR never zero.
 
 Units
 =====
