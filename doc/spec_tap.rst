@@ -101,7 +101,9 @@ Ports
    * - ``tdo_oe_o``
      - out
      - 1
-     - TDO pad output enable, from a flop; 1 only in Shift-IR and Shift-DR
+     - TDO pad output enable, from a flop; 1 from the falling step in
+       Shift-IR or Shift-DR to the falling step in the Exit1 state after it
+       (see TDO below)
    * - ``wsc_o``
      - out
      - ``wsc_t``
@@ -194,8 +196,9 @@ high.
      - controller state steps with TMS; IR and the TAP's own data registers
        (BYPASS, IDCODE, CTL_ACCESS) capture or shift; the pulse flops of
        ``bsr_capture_o``, ``bsr_shift_o``, ``capture_wr``, ``shift_wr`` load
-       1 for a Capture-DR or Shift-DR step; ``wsi_o`` and ``bsr_si_o`` load
-       TDI for a Shift-DR step
+       1 for a Capture-DR or Shift-DR step; for a Shift-DR step ``wsi_o``
+       loads TDI under WIR_SCAN and WDR_SCAN, ``bsr_si_o`` under
+       SAMPLE/PRELOAD and EXTEST; otherwise each holds
    * - R + 1
      - the pulse is over; a receiver (wrapper, pad register) has acted at
        this edge: it samples the pulse and WSI / serial in at R + 1
@@ -583,17 +586,26 @@ the first bit in and the first bit out.
    * - 6
      - ADR[0]
      - REFUSED: sticky, a request was refused since the last capture
-   * - 13:7
-     - ADR[7:1]
+   * - 7
+     - ADR[1]
+     - SHORT: sticky, an Update-DR found REQ = 1 after fewer than 46
+       shifting steps since the last capture, and issued nothing
+   * - 13:8
+     - ADR[7:2]
      - 0
    * - 45:14
      - WDATA[31:0]
-     - RDATA[31:0]: read data of the last transfer (0 after a write, ERR or
-       timeout)
+     - RDATA[31:0]: read data of the last transfer (0 after a write, an
+       ERR without ACK or a timeout)
 
 Capture-DR of a status scan loads REQ's position with 0, so a scan that
-captures and updates without shifting issues nothing. A scan should shift
-exactly 46 bits: after fewer, the captured bits sit in the request fields.
+captures and updates without shifting issues nothing. A request needs at
+least 46 shifting steps between Capture-DR and Update-DR; more are normal on
+a board chain, where the TAP sees every device's bits and keeps the last 46.
+After fewer, the captured status bits would sit in the request fields, so
+the bridge counts the steps since the last CTL_ACCESS Capture-DR
+(saturating at 46) and issues
+nothing from a short scan: a status read may shift only the bits it needs.
 
 The bridge (edges as in Clocking; E is the ending edge):
 
@@ -603,12 +615,15 @@ The bridge (edges as in Clocking; E is the ending edge):
 
    * - event
      - action
-   * - F in Update-DR, REQ = 1, not busy
+   * - F in Update-DR, REQ = 1, fewer than 46 shifting steps since
+       Capture-DR
+     - short: SHORT loads 1; nothing else changes, busy or not
+   * - F in Update-DR, REQ = 1, at least 46 steps, not busy
      - issue: ``ctl_cyc_o``, ``ctl_stb_o`` and BUSY load 1;
        ``ctl_adr_o``, ``ctl_dat_o``, ``ctl_sel_o``, ``ctl_we_o`` load ADR,
        WDATA, SEL, WE and hold until the next issue; DONE, ACK, ERR, TIMEOUT
        and RDATA load 0
-   * - F in Update-DR, REQ = 1, busy
+   * - F in Update-DR, REQ = 1, at least 46 steps, busy
      - refused: REFUSED loads 1; nothing else changes, the transfer in
        progress goes on
    * - F in Update-DR, REQ = 0
@@ -624,9 +639,11 @@ The bridge (edges as in Clocking; E is the ending edge):
      - end with TIMEOUT: CYC, STB and BUSY load 0, DONE and TIMEOUT 1
    * - R leaving Capture-DR under CTL_ACCESS
      - the register loads the values of the status flops before this edge;
-       REFUSED loads 0
+       REFUSED and SHORT load 0, the step count restarts at 0
 
-An ACK or ERR at edge issue + 256 ends the transfer normally. ACK and ERR are
+An ACK or ERR at edge issue + 256 ends the transfer normally. ACK and ERR
+high together (which Wishbone B4 forbids a slave) end it with both flags 1
+and RDATA loaded as for an ACK. ACK and ERR are
 taken at any edge while CYC is high, also in the clock that accepts the
 request. The bridge issues single transfers only: STB never rises while a
 request is outstanding, and CYC is high exactly from the issue to E.
@@ -660,8 +677,10 @@ Reset behaviour
      - effect
    * - ``rst_n`` low (asynchronous)
      - every flop to its reset value: controller in Test-Logic-Reset, IR
-       IDCODE, WRSTN 0, TDO 0 and disabled, every enable 0, bridge idle with
-       its status 0; synchroniser flops TCK 0, TMS 1, TDI 1, TRST_N 0
+       IDCODE, WRSTN 0, TDO 0 and disabled, every enable 0, ``wsi_o`` and
+       ``bsr_si_o`` 0, bridge idle with its status, request fields
+       (``ctl_adr_o``, ``ctl_dat_o``, ``ctl_sel_o``, ``ctl_we_o``) and step
+       count 0; synchroniser flops TCK 0, TMS 1, TDI 1, TRST_N 0
    * - reset condition: synchronised TRST_N low, or low in the clock before
      - controller forced to Test-Logic-Reset at every clk edge, TCK strobes
        ignored, TDO 0 and disabled, the enables 0; the IR loads IDCODE from
@@ -698,6 +717,13 @@ Bad inputs
    * - CTL_ACCESS request while busy
      - refused, REFUSED set (sticky until the next CTL_ACCESS capture), the
        transfer in progress goes on
+   * - CTL_ACCESS request scan shorter than 46 bits
+     - nothing issued, SHORT set (sticky until the next CTL_ACCESS capture),
+       a transfer in progress goes on
+   * - five TCKs with TMS high from a CTL_ACCESS Shift-DR
+     - the path passes Update-DR: after 46 or more steps the request in the
+       register issues (REQ = 1), after fewer it sets SHORT; then
+       Test-Logic-Reset
    * - no ACK or ERR from the slave
      - the transfer ends at issue + 256 with TIMEOUT; CYC drops
    * - ACK or ERR after the limit, or with CYC low
@@ -725,7 +751,14 @@ while ``tdo_oe_o`` is 0; ``wsc_o.wrstn`` 0 exactly in Test-Logic-Reset;
 Wishbone master: STB only with CYC, no STB while an earlier request is
 pending (accepted, not answered), CYC high while a request is pending or
 presented and low otherwise, STB and the request held while stalled, no CYC
-longer than the limit.
+longer than the limit. The checker decodes the TCK steps and the reset
+condition from the synchronised pins itself: TDO and its enable change only
+after a falling step or under the reset condition; the instruction selects
+only after the falling step in Update-IR or in Test-Logic-Reset; ``wsi_o``
+and ``bsr_si_o`` only after a shifting step under their instructions, to the
+synchronised TDI; CYC rises only after a falling step in Update-DR under
+CTL_ACCESS with 46 steps counted since Capture-DR; the request fields change
+only at an issue, with CYC rising.
 
 Units
 =====

@@ -43,12 +43,18 @@ All live in ``tb/tap/``.
        the clock before, rising and falling strobes, the reset condition, the
        controller, the IR (capture 0...01, update at F in Update-IR, IDCODE at
        every edge in Test-Logic-Reset), BYPASS, IDCODE and CTL_ACCESS, the
-       TDO and enable flops, the WSC and pad-register enables and serial data,
-       and the bridge (issue at F, acceptance, end by ACK, ERR or the
-       256-clock limit, refusal while busy, the captured status). It compares
-       every output of the TAP with its own at every falling clk edge
-       (``wsi_o`` and ``bsr_si_o`` in the clocks of a shift enable, the
-       request fields while CYC is high); in the unit test also the
+       TDO and enable flops, the WSC and pad-register enables and serial data
+       (``wsi_o`` loading TDI under WIR_SCAN and WDR_SCAN only,
+       ``bsr_si_o`` under SAMPLE/PRELOAD and EXTEST only), and the bridge
+       (the step count since Capture-DR, saturating at 46; issue at F after
+       46 steps or more, a request of fewer steps dropped with SHORT, busy
+       or not; acceptance, end by ACK, ERR (both flags when together, read
+       data as for an ACK) or the 256-clock limit, refusal while busy, the
+       captured status with REFUSED and SHORT). It compares every output of
+       the TAP with its own at every falling clk edge (``wsi_o`` and
+       ``bsr_si_o`` from their first load on, the request fields
+       ``ctl_we_o``, ``ctl_adr_o``, ``ctl_sel_o`` and ``ctl_dat_o``, reads
+       included, from the first issue on); in the unit test also the
        controller's state register with its own state, through the state
        codes of the chapter's controller table
    * - ``tb/common/wb_pattern_mem.sv``
@@ -119,8 +125,36 @@ Tests
        and 20 % STALL), each checked by a status scan at the limit (read
        data, the slave's memory, four transfers issued); then 800 TCKs each
        with phases of 1 clock, of 1 or 2 and of 1 to 3, random TMS and TDI
-       and an occasional TRST_N; then five TMS-high TCKs at the limit and
-       IDCODE
+       (random requests, those of scans shorter than 46 steps dropped with
+       SHORT) and an occasional TRST_N; then five TMS-high TCKs at the limit
+       and IDCODE
+   * - ``tap_unit_short_scan``, ``tap_unit_short_scan_ir3``
+     - ``IR_W`` 4, and 3 with IDCODE 0x2ABCD0F3; seeds 23, 29
+     - CTL_ACCESS scans against the step count, each short scan's TDO bits
+       checked as the captured status (a status read may shift only the
+       bits it needs), no cycle on the bus and the model's count of dropped
+       requests, then SHORT read by the next status scan and cleared by the
+       one after: 0 steps (straight and through Pause-DR) and 1, 45 steps
+       with status 0 (nothing); 1, 2, 3, 4, 14 and 45 steps (also through
+       Pause-DR) with DONE, ACK, ERR, TIMEOUT, RDATA[0] and RDATA[31] 1 in
+       REQ's position (SHORT); 2, 3, 10 and 45 steps with a 0 there (ACK,
+       ERR, a reserved bit, RDATA[31]: nothing); 7 steps after a short scan
+       (SHORT captured in REQ's position: SHORT again); writes in 46, 47,
+       60, 100 and 300 steps and in 46 and 60 through Pause-DR (the last 46
+       bits, padding with a decoy REQ of 1 ahead: one cycle, the write in the
+       slave, TDO the status then the padding 46 steps later, read back);
+       while a read is outstanding (latency 200) scans of 5 and 7 steps
+       (BUSY, then SHORT in REQ's position) and an 8-step status read (BUSY
+       and SHORT): SHORT, never REFUSED, the read completes with its data,
+       one cycle; a request refused while busy, then 6 steps (REFUSED in
+       REQ's position): SHORT set, REFUSED not set again, the refused write
+       not performed; five TMS-high TCKs after one shifting step with DONE 1
+       (SHORT) and after 45 (the 46th, leaving Shift-DR, issues the write);
+       TRST_N after 30 steps, then 20 steps with RDATA[6] 1 (SHORT: the
+       count restarted at the capture), ``rst_n`` after 30 steps, then 20
+       (nothing) and a 46-step write; ACK and ERR together in the clock of
+       a read's and a write's request and after a stalled read: DONE, ACK
+       and ERR, the read data of the read, 0 after the write
    * - ``tap_unit_rise_strobe``
      - ``IR_W`` 4; seed 17
      - TDO taken just before the rising TCK edge with 4 clocks low and 2
@@ -250,10 +284,72 @@ change only at that issue edge:
    * - random walk
      - 3,000 TCKs of random TMS (30 % high) and TDI with phases drawn from 2
        to 6 clocks and an occasional TRST_N: random opcodes, random bridge
-       requests (a slave with latency 1 to 20 and 20 % STALL), pauses
+       requests (a slave with latency 1 to 20 and 20 % STALL; those of scans
+       shorter than 46 steps dropped with SHORT, as the model says), pauses
    * - TCK beyond the limit
      - 400 TCKs with phases of 1 clock, then 400 with phases of 1 or 2
        clocks (TDI 0, so that no IR load reaches CTL_ACCESS): the model
        comparison is off, the monitors stay on; then five TMS-high TCKs (or
        TRST_N) at the limit: WRSTN low, TDO disabled, IDCODE read with the
        model back on
+
+Bound checker
+-------------
+
+Besides the chapter's list (Bound assertions), ``sva/herd_tam_tap_sva.sv``
+decodes the steps from the synchronised pins itself (rising and falling
+strobes, the reset condition, the CTL_ACCESS step count since Capture-DR,
+saturating at 46) and checks at every clock: TDO and its enable change only
+after a falling step or under the reset condition; the instruction selects
+and ``select_wir``, ``bsr_select_o``, ``bsr_extest_o`` only after the
+falling step in Update-IR or in Test-Logic-Reset; ``wsi_o`` and
+``bsr_si_o`` only after a shifting step under their instructions, and then
+to the synchronised TDI; CYC rises only after the falling step in Update-DR
+under CTL_ACCESS with 46 steps counted; the request fields change only at
+such a step with the bridge idle, and only with CYC rising. Each was seen
+to fire on a one-line fault in a copy of the RTL, run on Verilator (the
+test named failed each time):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - fault
+     - test
+     - assertions that fired
+   * - TDO flops loaded at every clock
+     - ``tap_unit``
+     - ``a_tdo_changes_at_fall``
+   * - IR selects also loaded at each Shift-IR step
+     - ``tap_unit``
+     - ``a_sel_changes_at_update_ir``
+   * - an issue without the full step count
+     - ``tap_unit_short_scan``
+     - ``a_cyc_rises_at_issue``, ``a_request_changes_at_issue``
+   * - full step count at 45
+     - ``tap_unit_short_scan``
+     - ``a_cyc_rises_at_issue``, ``a_request_changes_at_issue``
+   * - ``wsi_o`` loaded at every Shift-DR step
+     - ``tap_unit``
+     - ``a_wsi_changes_at_shift``
+   * - ``bsr_si_o`` loaded at every Shift-DR step
+     - ``tap_unit``
+     - ``a_bsr_si_changes_at_shift``
+   * - ``wsi_o`` loads inverted TDI
+     - ``tap_unit``
+     - ``a_wsi_loads_tdi``
+   * - ``bsr_si_o`` loads inverted TDI
+     - ``tap_unit``
+     - ``a_bsr_si_loads_tdi``
+   * - request fields loaded at every Update-DR with the bridge idle
+     - ``tap_unit_short_scan``
+     - ``a_request_changes_at_issue``, ``a_request_changes_with_cyc``
+   * - request fields also loaded at a refusal
+     - ``tap_unit``
+     - ``a_request_changes_at_issue``, ``a_request_changes_with_cyc``,
+       ``a_request_stable``
+
+Four more faults are caught by ``tap_unit_short_scan`` through the model
+and the status checks, with no assertion firing: a step count that does not
+restart at Capture-DR, SHORT set by a short scan with REQ = 0, SHORT not
+cleared by a capture, and read data dropped when ERR comes with ACK.

@@ -29,6 +29,9 @@ module herd_tam_tap_bridge
   // ---------------------------------------------------------------------------
   localparam int unsigned TIMER_W = $clog2(CTL_TIMEOUT_CLOCKS);
   localparam logic [TIMER_W-1:0] TIMER_LAST = TIMER_W'(CTL_TIMEOUT_CLOCKS - 1);
+  // Shifting steps since Capture-DR, saturating once the register is full.
+  localparam int unsigned STEPS_W = $clog2(CTL_DR_W + 1);
+  localparam logic [STEPS_W-1:0] STEPS_FULL = STEPS_W'(CTL_DR_W);
 
   // ---------------------------------------------------------------------------
   // Signals
@@ -50,12 +53,17 @@ module herd_tam_tap_bridge
   logic                       bridge_err_q;
   logic                       bridge_timeout_q;
   logic                       bridge_refused_q;
+  logic                       bridge_short_q;
+  logic        [ STEPS_W-1:0] bridge_steps_q;
+  logic                       bridge_steps_en;
+  logic                       bridge_full;
   logic        [        31:0] bridge_rdata_q;
   logic        [        31:0] bridge_rdata_d;
   logic        [ TIMER_W-1:0] bridge_timer_q;
 
   logic                       bridge_issue;
   logic                       bridge_refuse;
+  logic                       bridge_short;
   logic                       bridge_response;
   logic                       bridge_expire;
   logic                       bridge_end;
@@ -66,14 +74,15 @@ module herd_tam_tap_bridge
   // last bit, and hand the request to the master at Update-DR.
   // ---------------------------------------------------------------------------
   always_comb begin
-    bridge_status         = '0;
-    bridge_status.rdata   = bridge_rdata_q;
-    bridge_status.refused = bridge_refused_q;
-    bridge_status.busy    = bridge_cyc_q;
-    bridge_status.timeout = bridge_timeout_q;
-    bridge_status.err     = bridge_err_q;
-    bridge_status.ack     = bridge_ack_q;
-    bridge_status.done    = bridge_done_q;
+    bridge_status            = '0;
+    bridge_status.rdata      = bridge_rdata_q;
+    bridge_status.short_scan = bridge_short_q;
+    bridge_status.refused    = bridge_refused_q;
+    bridge_status.busy       = bridge_cyc_q;
+    bridge_status.timeout    = bridge_timeout_q;
+    bridge_status.err        = bridge_err_q;
+    bridge_status.ack        = bridge_ack_q;
+    bridge_status.done       = bridge_done_q;
   end
 
   assign bridge_dr_en = tap_bridge_capture_i | tap_bridge_shift_i;
@@ -88,9 +97,24 @@ module herd_tam_tap_bridge
     end
   end
 
+  // A scan shorter than the register leaves captured status bits in the
+  // request fields: such a request is dropped, never issued. Longer scans
+  // are normal on a board chain and keep the last CTL_DR_W bits.
+  assign bridge_full     = bridge_steps_q == STEPS_FULL;
+  assign bridge_steps_en = tap_bridge_capture_i | (tap_bridge_shift_i & ~bridge_full);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_steps_q <= '0;
+    end else if (bridge_steps_en) begin
+      bridge_steps_q <= tap_bridge_capture_i ? '0 : bridge_steps_q + 1'b1;
+    end
+  end
+
   assign bridge_req      = bridge_dr_q;
-  assign bridge_issue    = tap_bridge_update_i & bridge_req.req & ~bridge_cyc_q;
-  assign bridge_refuse   = tap_bridge_update_i & bridge_req.req & bridge_cyc_q;
+  assign bridge_short    = tap_bridge_update_i & bridge_req.req & ~bridge_full;
+  assign bridge_issue    = tap_bridge_update_i & bridge_req.req & bridge_full & ~bridge_cyc_q;
+  assign bridge_refuse   = tap_bridge_update_i & bridge_req.req & bridge_full & bridge_cyc_q;
 
   // ---------------------------------------------------------------------------
   // Wishbone master: one transfer at a time. CYC is the busy flag; STB drops
@@ -181,6 +205,17 @@ module herd_tam_tap_bridge
       bridge_refused_q <= 1'b1;
     end else if (tap_bridge_capture_i) begin
       bridge_refused_q <= 1'b0;
+    end
+  end
+
+  // Sticky short-scan flag, the same way.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_short_q <= 1'b0;
+    end else if (bridge_short) begin
+      bridge_short_q <= 1'b1;
+    end else if (tap_bridge_capture_i) begin
+      bridge_short_q <= 1'b0;
     end
   end
 

@@ -69,14 +69,15 @@ package herd_tam_tap_pkg;
 
   typedef struct packed {
     logic [31:0] rdata;
-    logic [6:0]  reserved;
-    logic        refused;   // sticky, cleared by the capture that reads it
+    logic [5:0]  reserved;
+    logic        short_scan;  // sticky: a request scan of under CTL_DR_W steps
+    logic        refused;     // sticky, cleared by the capture that reads it
     logic        busy;
     logic        timeout;
     logic        err;
     logic        ack;
     logic        done;
-    logic        zero;      // REQ's position: a capture never arms a request
+    logic        zero;        // REQ's position: a capture never arms a request
   } ctl_status_t;
 
   // Clocks from the issue edge by which ACK or ERR must have been sampled.

@@ -1,5 +1,7 @@
 // Bound checker of herd_tam_tap: controller steps and state graph, one-clock
-// enables, TDO enable, WRSTN in Test-Logic-Reset and the bridge's handshake.
+// enables, TDO enable, WRSTN in Test-Logic-Reset, the bridge's handshake, and
+// the edges at which TDO, the selects, WSI, the pad serial input, CYC and the
+// request fields may change, against steps decoded from the synchronised pins.
 module herd_tam_tap_sva
   import herd_tam_pkg::*;
   import herd_tam_tap_pkg::*;
@@ -7,7 +9,10 @@ module herd_tam_tap_sva
     input logic              clk,
     input logic              rst_n,
     input logic              rst_sync_n,
+    input logic              sync_tck,
     input logic              sync_tms,
+    input logic              sync_tdi,
+    input logic              sync_trst_n,
     input tap_state_e        tap_state_q,
     input logic              tap_reset,
     input logic              tck_rise,
@@ -16,11 +21,13 @@ module herd_tam_tap_sva
     input logic              tdo_o,
     input logic              tdo_oe_o,
     input wsc_t              wsc_o,
+    input logic              wsi_o,
     input logic              bsr_select_o,
     input logic              bsr_extest_o,
     input logic              bsr_capture_o,
     input logic              bsr_shift_o,
     input logic              bsr_update_o,
+    input logic              bsr_si_o,
     input logic              ctl_cyc_o,
     input logic              ctl_stb_o,
     input logic              ctl_we_o,
@@ -93,6 +100,63 @@ module herd_tam_tap_sva
   end
 
   // ---------------------------------------------------------------------------
+  // Steps as the specification decodes them from the synchronised pins, apart
+  // from the controller's own decode: a rising strobe is TCK high after low, a
+  // falling one low after high, both ignored under the reset condition
+  // (synchronised TRST_N low, or low in the clock before). The step count of
+  // CTL_ACCESS: shifting steps since its Capture-DR, saturating at the
+  // register's length.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SVA_STEPS_W = $clog2(CTL_DR_W + 1);
+  localparam logic [SVA_STEPS_W-1:0] SVA_STEPS_FULL = SVA_STEPS_W'(CTL_DR_W);
+
+  logic                   sva_tck_prev_q;
+  logic                   sva_trst_n_prev_q;
+  logic                   sva_reset_cond;
+  logic                   sva_rise;
+  logic                   sva_fall;
+  logic [SVA_STEPS_W-1:0] sva_ctl_steps_q;
+  logic                   sva_ctl_full;
+  logic                   sva_issue_step;
+  logic                   sva_ir_update_step;
+  logic                   sva_wsi_step;
+  logic                   sva_bsr_si_step;
+  logic [            2:0] sva_sel_outputs;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      sva_tck_prev_q    <= 1'b0;
+      sva_trst_n_prev_q <= 1'b0;
+    end else begin
+      sva_tck_prev_q    <= sync_tck;
+      sva_trst_n_prev_q <= sync_trst_n;
+    end
+  end
+
+  assign sva_reset_cond = !sync_trst_n || !sva_trst_n_prev_q;
+  assign sva_rise = sync_tck && !sva_tck_prev_q && !sva_reset_cond;
+  assign sva_fall = !sync_tck && sva_tck_prev_q && !sva_reset_cond;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      sva_ctl_steps_q <= '0;
+    end else if (sva_rise && ir_sel.ctl && (tap_state_q == TAP_CAPTURE_DR)) begin
+      sva_ctl_steps_q <= '0;
+    end else if (sva_rise && ir_sel.ctl && (tap_state_q == TAP_SHIFT_DR) && !sva_ctl_full) begin
+      sva_ctl_steps_q <= sva_ctl_steps_q + 1'b1;
+    end
+  end
+
+  assign sva_ctl_full = (sva_ctl_steps_q == SVA_STEPS_FULL);
+  // The only steps at which a transfer may issue: Update-DR under CTL_ACCESS
+  // after a full register's worth of shifting steps.
+  assign sva_issue_step = sva_fall && ir_sel.ctl && (tap_state_q == TAP_UPDATE_DR) && sva_ctl_full;
+  assign sva_ir_update_step = sva_fall && (tap_state_q == TAP_UPDATE_IR);
+  assign sva_wsi_step = sva_rise && (tap_state_q == TAP_SHIFT_DR) && ir_sel.wsp;
+  assign sva_bsr_si_step = sva_rise && (tap_state_q == TAP_SHIFT_DR) && ir_sel.bsr;
+  assign sva_sel_outputs = {wsc_o.select_wir, bsr_select_o, bsr_extest_o};
+
+  // ---------------------------------------------------------------------------
   // Controller
   // ---------------------------------------------------------------------------
   a_one_strobe :
@@ -134,6 +198,15 @@ module herd_tam_tap_sva
   assert property (@(posedge clk) disable iff (sva_off)
     (!ir_sel.extest || ir_sel.bsr) && (!ir_sel.select_wir || ir_sel.wsp))
   else $error("tap: EXTEST or SelectWIR without its data register");
+
+  a_sel_changes_at_update_ir :
+  assert property (@(posedge clk) disable iff (sva_off)
+    !(sva_ir_update_step || (tap_state_q == TAP_RESET)) |=> ($stable(
+      ir_sel
+  ) && $stable(
+      sva_sel_outputs
+  )))
+  else $error("tap: an instruction select changed outside Update-IR and Test-Logic-Reset");
 
   a_idcode_in_reset :
   assert property (@(posedge clk) disable iff (sva_off)
@@ -182,6 +255,26 @@ module herd_tam_tap_sva
     (bsr_capture_o || bsr_shift_o || bsr_update_o || bsr_extest_o) |-> bsr_select_o)
   else $error("tap: pad register enable without SAMPLE/PRELOAD or EXTEST");
 
+  // WSI and the pad serial input load the synchronised TDI at a shifting step
+  // under their instructions and hold otherwise.
+  a_wsi_changes_at_shift :
+  assert property (@(posedge clk) disable iff (sva_off) !sva_wsi_step |=> $stable(wsi_o))
+  else $error("tap: wsi_o changed without a shifting step under WIR_SCAN or WDR_SCAN");
+
+  a_wsi_loads_tdi :
+  assert property (@(posedge clk) disable iff (sva_off) sva_wsi_step |=> (wsi_o == $past(sync_tdi)))
+  else $error("tap: wsi_o did not load TDI at a shifting step");
+
+  a_bsr_si_changes_at_shift :
+  assert property (@(posedge clk) disable iff (sva_off) !sva_bsr_si_step |=> $stable(bsr_si_o))
+  else $error("tap: bsr_si_o changed without a shifting step under SAMPLE/PRELOAD or EXTEST");
+
+  a_bsr_si_loads_tdi :
+  assert property (@(posedge clk) disable iff (sva_off) sva_bsr_si_step |=> (bsr_si_o == $past(
+      sync_tdi
+  )))
+  else $error("tap: bsr_si_o did not load TDI at a shifting step");
+
   // ---------------------------------------------------------------------------
   // TDO
   // ---------------------------------------------------------------------------
@@ -198,6 +291,12 @@ module herd_tam_tap_sva
   a_tdo_zero_disabled :
   assert property (@(posedge clk) disable iff (sva_off) !tdo_oe_o |-> !tdo_o)
   else $error("tap: TDO not 0 while disabled");
+
+  a_tdo_changes_at_fall :
+  assert property (@(posedge clk) disable iff (sva_off) !(sva_fall || sva_reset_cond) |=> $stable(
+      {tdo_o, tdo_oe_o}
+  ))
+  else $error("tap: TDO or its enable changed without a falling step or the reset condition");
 
   a_tdo_off_in_reset :
   assert property (@(posedge clk) disable iff (sva_off) tap_reset |=> !tdo_oe_o)
@@ -235,6 +334,24 @@ module herd_tam_tap_sva
   ))
   else $error("tap bridge: request changed during its cycle");
 
+  // CYC rises only after an Update-DR step of a full CTL_ACCESS register.
+  a_cyc_rises_at_issue :
+  assert property (@(posedge clk) disable iff (sva_off)
+    (!ctl_cyc_o && !sva_issue_step) |=> !ctl_cyc_o)
+  else $error("tap bridge: CYC rose without an Update-DR step after 46 shifting steps");
+
+  // The request fields load at an issue and hold until the next: they change
+  // only with CYC rising, after such a step found the bridge idle.
+  a_request_changes_at_issue :
+  assert property (@(posedge clk) disable iff (sva_off) !(sva_issue_step && !ctl_cyc_o) |=> $stable(
+      sva_request
+  ))
+  else $error("tap bridge: request fields changed outside an issue step");
+
+  a_request_changes_with_cyc :
+  assert property (@(posedge clk) disable iff (sva_off) $changed(sva_request) |-> $rose(ctl_cyc_o))
+  else $error("tap bridge: request fields changed without CYC rising");
+
   a_cyc_bounded :
   assert property (@(posedge clk) disable iff (sva_off)
     ctl_cyc_o |-> (sva_cyc_clocks_q < 9'(CTL_TIMEOUT_CLOCKS)))
@@ -246,7 +363,10 @@ bind herd_tam_tap herd_tam_tap_sva u_herd_tam_tap_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .rst_sync_n   (rst_sync_n),
+    .sync_tck     (sync_tck),
     .sync_tms     (sync_tms),
+    .sync_tdi     (sync_tdi),
+    .sync_trst_n  (sync_trst_n),
     .tap_state_q  (ctrl_state),
     .tap_reset    (ctrl_reset),
     .tck_rise     (u_ctrl.tck_rise),
@@ -255,11 +375,13 @@ bind herd_tam_tap herd_tam_tap_sva u_herd_tam_tap_sva (
     .tdo_o        (tdo_o),
     .tdo_oe_o     (tdo_oe_o),
     .wsc_o        (wsc_o),
+    .wsi_o        (wsi_o),
     .bsr_select_o (bsr_select_o),
     .bsr_extest_o (bsr_extest_o),
     .bsr_capture_o(bsr_capture_o),
     .bsr_shift_o  (bsr_shift_o),
     .bsr_update_o (bsr_update_o),
+    .bsr_si_o     (bsr_si_o),
     .ctl_cyc_o    (ctl_cyc_o),
     .ctl_stb_o    (ctl_stb_o),
     .ctl_we_o     (ctl_we_o),

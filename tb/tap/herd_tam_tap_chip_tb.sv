@@ -319,12 +319,13 @@ module herd_tam_tap_chip_tb
     ctl_scans++;
     last_rdata = cap[45:14];
     if (pending) begin
-      if (cap[6:0] !== 7'b000_0110)
+      // Bits 13:7 (SHORT and the reserved bits) read 0 after a full scan.
+      if (cap[13:0] !== 14'b0000000_000_0110)
         error($sformatf(
-              "%s of 0x%02h through CTL_ACCESS: status 0x%02h (done, ack expected)",
+              "%s of 0x%02h through CTL_ACCESS: status 0x%04h (done, ack expected)",
               pending_read ? "read" : "write",
               pending_adr,
-              cap[6:0]
+              cap[13:0]
               ));
       else if (pending_read && (cap[45:14] & pending_mask) !== (pending_exp & pending_mask))
         error($sformatf(

@@ -62,10 +62,12 @@ module tap_ref_model
   int mismatches = 0;
   int max_reports = 20;
   longint edge_count = 0;
-  // Events the benches count: transfers issued, refused, ended by timeout.
+  // Events the benches count: transfers issued, refused, ended by timeout,
+  // and requests dropped from a scan of fewer than 46 shifting steps.
   int issued_count = 0;
   int refused_count = 0;
   int timeout_count = 0;
+  int short_count = 0;
   // Resynchronisation after a stretch the model cannot follow (TCK beyond the
   // limit): the bench increments resync_request once the TAP is known to be in
   // Test-Logic-Reset with TDO released and no enable high; the model takes it
@@ -112,8 +114,15 @@ module tap_ref_model
   logic err;
   logic timeout;
   logic refused;
+  logic short_scan;
   logic [31:0] rdata;
   int age;
+  // Shifting steps since the last CTL_ACCESS Capture-DR, saturating at 46.
+  int ctl_steps;
+  // The request fields hold from one issue to the next; their value before
+  // the first issue after a reset is not the chapter's, so they are compared
+  // from that issue on.
+  logic req_known;
 
   // Instruction decode
   logic is_bypass;
@@ -142,7 +151,7 @@ module tap_ref_model
 
   // Status as CTL_ACCESS captures it.
   function automatic logic [CtlDrW-1:0] status_word();
-    return {rdata, 7'b0, refused, busy, timeout, err, ack, done, 1'b0};
+    return {rdata, 6'b0, short_scan, refused, busy, timeout, err, ack, done, 1'b0};
   endfunction
 
   always @(posedge clk) edge_count <= edge_count + 1;
@@ -204,8 +213,11 @@ module tap_ref_model
       err <= 1'b0;
       timeout <= 1'b0;
       refused <= 1'b0;
+      short_scan <= 1'b0;
       rdata <= '0;
       age <= 0;
+      ctl_steps <= 0;
+      req_known <= 1'b0;
     end else begin
       sync1_tck <= tck_i;
       sync1_tms <= tms_i;
@@ -256,6 +268,10 @@ module tap_ref_model
         ir <= OpIdcode;
         tdo <= 1'b0;
         tdo_oe <= 1'b0;
+        // WSI and the pad serial input are unknown to the model until their
+        // next load.
+        wsi_loaded <= 1'b0;
+        bsr_si_loaded <= 1'b0;
       end else if (reset_cond) begin
         state  <= TAP_TEST_LOGIC_RESET;
         tdo    <= 1'b0;
@@ -268,8 +284,10 @@ module tap_ref_model
             if (is_bypass) bypass_dr <= 1'b0;
             if (is_idcode) idcode_dr <= IDCODE_VALUE;
             if (is_ctl) begin
-              ctl_dr  <= status_word();
+              ctl_dr <= status_word();
               refused <= 1'b0;
+              short_scan <= 1'b0;
+              ctl_steps <= 0;
             end
             capture_wr  <= is_wsc;
             bsr_capture <= is_bsr;
@@ -277,13 +295,22 @@ module tap_ref_model
           TAP_SHIFT_DR: begin
             if (is_bypass) bypass_dr <= sync2_tdi;
             if (is_idcode) idcode_dr <= {sync2_tdi, idcode_dr[31:1]};
-            if (is_ctl) ctl_dr <= {sync2_tdi, ctl_dr[CtlDrW-1:1]};
-            shift_wr <= is_wsc;
+            if (is_ctl) begin
+              ctl_dr <= {sync2_tdi, ctl_dr[CtlDrW-1:1]};
+              if (ctl_steps < CtlDrW) ctl_steps <= ctl_steps + 1;
+            end
+            shift_wr  <= is_wsc;
             bsr_shift <= is_bsr;
-            wsi <= sync2_tdi;
-            wsi_loaded <= 1'b1;
-            bsr_si <= sync2_tdi;
-            bsr_si_loaded <= 1'b1;
+            // WSI loads under the wrapper-chain instructions only, the pad
+            // serial input under the pad-register ones; otherwise each holds.
+            if (is_wsc) begin
+              wsi <= sync2_tdi;
+              wsi_loaded <= 1'b1;
+            end
+            if (is_bsr) begin
+              bsr_si <= sync2_tdi;
+              bsr_si_loaded <= 1'b1;
+            end
           end
           default: ;
         endcase
@@ -295,7 +322,12 @@ module tap_ref_model
             update_wr  <= is_wsc;
             bsr_update <= is_bsr;
             if (is_ctl && ctl_dr[0]) begin
-              if (busy) begin
+              // A scan shorter than the register leaves captured status bits
+              // in the request fields: dropped, busy or not.
+              if (ctl_steps < CtlDrW) begin
+                short_scan <= 1'b1;
+                short_count++;
+              end else if (busy) begin
                 refused <= 1'b1;
                 refused_count++;
               end else begin
@@ -312,6 +344,7 @@ module tap_ref_model
                 timeout <= 1'b0;
                 rdata <= '0;
                 age <= 0;
+                req_known <= 1'b1;
                 issued_count++;
               end
             end
@@ -369,10 +402,10 @@ module tap_ref_model
         mismatch("wsc_o.update_wr", 64'(wsc_o.update_wr), 64'(update_wr));
       if (wsc_o.wrstn !== (state != TAP_TEST_LOGIC_RESET))
         mismatch("wsc_o.wrstn", 64'(wsc_o.wrstn), 64'(state != TAP_TEST_LOGIC_RESET));
-      // WSI and the pad serial input matter where a receiver shifts them in.
-      if (shift_wr && wsi_o !== wsi) mismatch("wsi_o in a ShiftWR clock", 64'(wsi_o), 64'(wsi));
-      if (bsr_shift && bsr_si_o !== bsr_si)
-        mismatch("bsr_si_o in a shift clock", 64'(bsr_si_o), 64'(bsr_si));
+      // WSI and the pad serial input at every clock from their first load on
+      // (they hold between loads).
+      if (wsi_loaded && wsi_o !== wsi) mismatch("wsi_o", 64'(wsi_o), 64'(wsi));
+      if (bsr_si_loaded && bsr_si_o !== bsr_si) mismatch("bsr_si_o", 64'(bsr_si_o), 64'(bsr_si));
       if (bsr_select_o !== is_bsr) mismatch("bsr_select_o", 64'(bsr_select_o), 64'(is_bsr));
       if (bsr_extest_o !== is_extest) mismatch("bsr_extest_o", 64'(bsr_extest_o), 64'(is_extest));
       if (bsr_capture_o !== bsr_capture)
@@ -381,11 +414,13 @@ module tap_ref_model
       if (bsr_update_o !== bsr_update) mismatch("bsr_update_o", 64'(bsr_update_o), 64'(bsr_update));
       if (ctl_cyc_o !== cyc) mismatch("ctl_cyc_o", 64'(ctl_cyc_o), 64'(cyc));
       if (ctl_stb_o !== stb) mismatch("ctl_stb_o", 64'(ctl_stb_o), 64'(stb));
-      if (cyc) begin
+      // The request fields at every clock from the first issue on: they load
+      // at an issue, reads included, and hold until the next.
+      if (req_known) begin
         if (ctl_we_o !== we) mismatch("ctl_we_o", 64'(ctl_we_o), 64'(we));
         if (ctl_adr_o !== adr) mismatch("ctl_adr_o", 64'(ctl_adr_o), 64'(adr));
         if (ctl_sel_o !== sel) mismatch("ctl_sel_o", 64'(ctl_sel_o), 64'(sel));
-        if (we && ctl_dat_o !== wdata) mismatch("ctl_dat_o", 64'(ctl_dat_o), 64'(wdata));
+        if (ctl_dat_o !== wdata) mismatch("ctl_dat_o", 64'(ctl_dat_o), 64'(wdata));
       end
     end
   end

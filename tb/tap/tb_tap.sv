@@ -30,6 +30,7 @@ module tb_tap
   localparam int StTimeout = 4;
   localparam int StBusy = 5;
   localparam int StRefused = 6;
+  localparam int StShort = 7;
 
   logic clk;
   logic rst_n;
@@ -569,14 +570,14 @@ module tb_tap
   endtask
 
   task automatic ctl_expect(input string what, input logic [CtlDrW-1:0] captured,
-                            input logic [6:0] status, input logic [31:0] rdata);
+                            input logic [7:0] status, input logic [31:0] rdata);
     logic [CtlDrW-1:0] want;
-    want = {rdata, 7'b0, status};
+    want = {rdata, 6'b0, status};
     if (captured !== want)
       error($sformatf(
             "%s: CTL_ACCESS captured status 0x%02h rdata 0x%08h, expected 0x%02h 0x%08h",
             what,
-            captured[6:0],
+            captured[7:0],
             captured[45:14],
             status,
             rdata
@@ -593,6 +594,16 @@ module tb_tap
     value[StTimeout] = timeout;
     value[StBusy] = busy;
     value[StRefused] = refused;
+    return value;
+  endfunction
+
+  // The captured status with SHORT.
+  function automatic logic [7:0] st_short(input bit done, input bit ack, input bit err,
+                                          input bit timeout, input bit busy, input bit refused,
+                                          input bit short_scan);
+    logic [7:0] value;
+    value = {1'b0, st(done, ack, err, timeout, busy, refused)};
+    value[StShort] = short_scan;
     return value;
   endfunction
 
@@ -1405,6 +1416,415 @@ module tb_tap
   endtask
 
   // ---------------------------------------------------------------------------
+  // CTL_ACCESS scans shorter and longer than the register
+  // ---------------------------------------------------------------------------
+  // A CTL_ACCESS scan of `steps` shifting steps from Run-Test/Idle, TDI
+  // data_in[i] at step i, through Pause-DR after pause_after steps when that
+  // is nonzero; tdo_bits[i] is TDO in step i. Zero steps: Capture-DR straight
+  // to Exit1-DR (through Pause-DR with pause_after nonzero), then Update-DR.
+  task automatic ctl_scan_steps(input int steps, input logic [MaxBits-1:0] data_in,
+                                input int pause_after, output logic [MaxBits-1:0] tdo_bits);
+    logic tdo_bit;
+    if (steps > 0) begin
+      u_drv.scan(1'b0, steps, data_in, pause_after, 3, TAP_RUN_TEST_IDLE);
+      tdo_bits = u_drv.scan_tdo;
+    end else begin
+      u_drv.goto_state(TAP_SELECT_DR_SCAN);
+      u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);  // -> Capture-DR
+      u_drv.tck_cycle(1'b1, 1'b0, tdo_bit);  // capture, -> Exit1-DR
+      if (pause_after > 0) begin
+        u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);  // -> Pause-DR
+        u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);
+        u_drv.tck_cycle(1'b1, 1'b0, tdo_bit);  // -> Exit2-DR
+      end
+      u_drv.tck_cycle(1'b1, 1'b0, tdo_bit);  // -> Update-DR
+      u_drv.tck_cycle(1'b0, 1'b0, tdo_bit);  // its falling step, -> Run-Test/Idle
+      tdo_bits = '0;
+    end
+  endtask
+
+  // The first bits of a short scan are the captured status: a status read
+  // may shift only the bits it needs.
+  task automatic check_status_bits(input string what, input int steps,
+                                   input logic [MaxBits-1:0] tdo_bits,
+                                   input logic [CtlDrW-1:0] status);
+    for (int bit_index = 0; bit_index < steps && bit_index < CtlDrW; bit_index++)
+      if (tdo_bits[bit_index] !== status[bit_index])
+        error($sformatf(
+              "%s: TDO in step %0d is %b, the captured bit %0d is %b",
+              what,
+              bit_index,
+              tdo_bits[bit_index],
+              bit_index,
+              status[bit_index]
+              ));
+  endtask
+
+  // A scan of fewer than 46 steps with the bridge idle, whose capture loads
+  // `status`. Its Update-DR finds captured bit `steps` in REQ's position
+  // (TDI 1 in every step never reaches it): nothing issues, and SHORT is set
+  // exactly when that bit is 1; the next status scan reads it, the one after
+  // finds it cleared by that capture.
+  task automatic short_scan_known(input string what, input int steps, input int pause_after,
+                                  input logic [CtlDrW-1:0] status);
+    logic [MaxBits-1:0] tdo_bits;
+    logic [CtlDrW-1:0] cap;
+    logic [CtlDrW-1:0] want;
+    logic req;
+    int rises;
+    int accepted;
+    int issued;
+    int shorts;
+    req = (steps == 0) ? 1'b0 : status[steps];
+    rises = cyc_rises;
+    accepted = u_slave.accepted_count;
+    issued = u_ref.issued_count;
+    shorts = u_ref.short_count;
+    ctl_scan_steps(steps, '1, pause_after, tdo_bits);
+    check_status_bits(what, steps, tdo_bits, status);
+    u_drv.idle_clocks(20);
+    if (cyc_rises != rises || u_slave.accepted_count != accepted)
+      error($sformatf("%s: a scan of %0d steps put a transfer on the bus", what, steps));
+    if (u_ref.issued_count != issued || u_ref.short_count - shorts != int'(req))
+      error($sformatf(
+            "%s: the model issued %0d and dropped %0d short requests, expected 0 and %0d",
+            what,
+            u_ref.issued_count - issued,
+            u_ref.short_count - shorts,
+            req
+            ));
+    want = status;
+    want[StRefused] = 1'b0;
+    want[StShort] = req;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect($sformatf("%s: status after a scan of %0d steps", what, steps), cap, want[7:0],
+               want[45:14]);
+    want[StShort] = 1'b0;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect($sformatf("%s: SHORT cleared by the next capture", what), cap, want[7:0],
+               want[45:14]);
+  endtask
+
+  // The same after a status scan, which tells the status the short scan
+  // captures (REFUSED and SHORT cleared by that scan's capture); want_req is
+  // the bit the case is about, checked so that the case tests what it says.
+  task automatic short_scan_idle(input string what, input int steps, input int pause_after,
+                                 input bit want_req);
+    logic [CtlDrW-1:0] cap;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    cap[StRefused] = 1'b0;
+    cap[StShort]   = 1'b0;
+    if (cap[StBusy] !== 1'b0) error({what, ": bridge busy before the short scan"});
+    if (((steps == 0) ? 1'b0 : cap[steps]) !== want_req)
+      error($sformatf(
+            "%s: captured bit %0d is not %b: the case does not test what it says",
+            what,
+            steps,
+            want_req
+            ));
+    short_scan_known(what, steps, pause_after, cap);
+  endtask
+
+  // A write in the last 46 of `steps` shifting steps, the first ones a board
+  // chain's padding (bit 0 a decoy REQ of 1, so that a bridge taking the
+  // first 46 bits would issue another request): it issues once and writes;
+  // TDO shows the captured status in the first 46 steps and the padding 46
+  // steps later; a read in a 46-step scan returns the data.
+  task automatic long_request(input string what, input int steps, input int pause_after);
+    logic [MaxBits-1:0] data_in;
+    logic [MaxBits-1:0] tdo_bits;
+    logic [CtlDrW-1:0] request;
+    logic [CtlDrW-1:0] cap;
+    logic [CtlDrW-1:0] status;
+    logic [7:0] adr;
+    logic [31:0] data;
+    int rises;
+    int accepted;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    status = cap;
+    status[StRefused] = 1'b0;
+    status[StShort] = 1'b0;
+    adr = 8'(4 * $urandom_range(15, 0));
+    data = $urandom;
+    request = {data, adr, 4'hF, 1'b1, 1'b1};
+    for (int word = 0; word < MaxBits / 32; word++) data_in[32*word+:32] = $urandom;
+    data_in[0] = 1'b1;
+    for (int bit_index = 0; bit_index < CtlDrW; bit_index++)
+      data_in[steps-CtlDrW+bit_index] = request[bit_index];
+    rises = cyc_rises;
+    accepted = u_slave.accepted_count;
+    ctl_scan_steps(steps, data_in, pause_after, tdo_bits);
+    u_drv.idle_clocks(20);
+    if (cyc_rises - rises != 1 || u_slave.accepted_count - accepted != 1)
+      error($sformatf(
+            "%s: a request in a scan of %0d steps gave %0d cycles on the bus, expected 1",
+            what,
+            steps,
+            cyc_rises - rises
+            ));
+    check_status_bits(what, steps, tdo_bits, status);
+    for (int bit_index = CtlDrW; bit_index < steps; bit_index++)
+      if (tdo_bits[bit_index] !== data_in[bit_index-CtlDrW])
+        error($sformatf(
+              "%s: TDO in step %0d is %b, TDI of step %0d was %b",
+              what,
+              bit_index,
+              tdo_bits[bit_index],
+              bit_index - CtlDrW,
+              data_in[bit_index-CtlDrW]
+              ));
+    if (u_slave.read_word(32'(adr)) !== data)
+      error($sformatf("%s: the write of a scan of %0d steps did not reach the slave", what, steps));
+    ctl_scan(1'b1, 1'b0, 4'hF, adr, 32'h0, cap);
+    ctl_expect({what, ": status of the write"}, cap, st(1, 1, 0, 0, 0, 0), 32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect({what, ": read back"}, cap, st(1, 1, 0, 0, 0, 0), data);
+  endtask
+
+  // A read or write through the slave with a 46-step scan, given time to end.
+  task automatic ctl_transfer(input bit write, input logic [7:0] adr, input logic [31:0] data);
+    logic [CtlDrW-1:0] cap;
+    ctl_scan(1'b1, write, 4'hF, adr, data, cap);
+    u_drv.idle_clocks(20);
+  endtask
+
+  // Every row of the chapter's table for a CTL_ACCESS Update-DR with REQ = 1
+  // and the step count since Capture-DR: short scans of 0 to 45 steps (the
+  // captured bit in REQ's position decides; SHORT, never a transfer, busy
+  // or not, never REFUSED), requests of 46 steps and more (the last 46 bits,
+  // through Pause-DR too, counts beyond any 6-bit wrap), five TMS-high TCKs
+  // out of a CTL_ACCESS shift, resets in a scan, and ACK with ERR.
+  task automatic phase_short_scans();
+    logic [CtlDrW-1:0] cap;
+    logic [CtlDrW-1:0] status;
+    logic [CtlDrW-1:0] request;
+    logic [MaxBits-1:0] tdo_bits;
+    logic [31:0] data;
+    logic tdo_bit;
+    int rises;
+    int accepted;
+    int issued;
+    int refused;
+    phase_name = "short and long CTL_ACCESS scans";
+    u_slave.allow_write = 1'b1;
+    u_slave.latency_min = 1;
+    u_slave.latency_max = 1;
+    u_slave.stall_pct = 0;
+    load_ir(OpCtlAccess);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("status out of reset", cap, st(0, 0, 0, 0, 0, 0), 32'h0);
+    // Status 0: REQ's position holds 0 whatever the length.
+    short_scan_idle("0 steps", 0, 0, 1'b0);
+    short_scan_idle("0 steps through Pause-DR", 0, 1, 1'b0);
+    short_scan_idle("1 step, DONE 0", 1, 0, 1'b0);
+    short_scan_idle("45 steps, status 0", 45, 0, 1'b0);
+    // A read with RDATA[31] and RDATA[0] 1: DONE, ACK and read data bits in
+    // REQ's position.
+    data = 32'h8000_00A5 | ($urandom & 32'h7FFF_FF00);
+    u_slave.write_word(32'h10, data);
+    ctl_transfer(1'b0, 8'h10, 32'h0);
+    short_scan_idle("1 step, DONE 1", 1, 0, 1'b1);
+    short_scan_idle("2 steps, ACK 1", 2, 0, 1'b1);
+    short_scan_idle("3 steps, ERR 0", 3, 0, 1'b0);
+    short_scan_idle("10 steps, a reserved 0", 10, 0, 1'b0);
+    short_scan_idle("14 steps, RDATA[0] 1", 14, 0, 1'b1);
+    short_scan_idle("45 steps, RDATA[31] 1", 45, 0, 1'b1);
+    short_scan_idle("45 steps through Pause-DR, RDATA[31] 1", 45, 20, 1'b1);
+    // SHORT captured by a 7-step scan is in REQ's position: SHORT again.
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    status = cap;
+    status[StRefused] = 1'b0;
+    status[StShort] = 1'b0;
+    ctl_scan_steps(1, '1, 0, tdo_bits);
+    check_status_bits("1 step, DONE 1", 1, tdo_bits, status);
+    status[StShort] = 1'b1;
+    short_scan_known("7 steps, SHORT 1", 7, 0, status);
+    // RDATA[31] 0: a 45-step status read issues nothing.
+    data = 32'h7FFF_FF5A & ($urandom | 32'h0000_005A);
+    u_slave.write_word(32'h14, data);
+    ctl_transfer(1'b0, 8'h14, 32'h0);
+    short_scan_idle("45 steps, RDATA[31] 0", 45, 0, 1'b0);
+    // ERR and TIMEOUT in REQ's position.
+    u_slave.err_en   = 1'b1;
+    u_slave.err_addr = 32'h20;
+    ctl_transfer(1'b0, 8'h20, 32'h0);
+    u_slave.err_en = 1'b0;
+    short_scan_idle("3 steps, ERR 1", 3, 0, 1'b1);
+    short_scan_idle("2 steps, ACK 0", 2, 0, 1'b0);
+    u_slave.hang_en   = 1'b1;
+    u_slave.hang_addr = 32'h24;
+    ctl_transfer(1'b0, 8'h24, 32'h0);
+    u_drv.idle_clocks(300);
+    u_slave.hang_en = 1'b0;
+    short_scan_idle("4 steps, TIMEOUT 1", 4, 0, 1'b1);
+
+    // 46 steps and more: the last 46 bits are the request.
+    phase_name = "long CTL_ACCESS scans";
+    long_request("46 steps", 46, 0);
+    long_request("47 steps", 47, 0);
+    long_request("60 steps", 60, 0);
+    long_request("46 steps through Pause-DR", 46, 20);
+    long_request("60 steps through Pause-DR", 60, 5);
+    long_request("100 steps", 100, 0);
+    long_request("300 steps", 300, 0);
+
+    // Short scans while a read is outstanding (slave latency 200): SHORT,
+    // never REFUSED, the transfer goes on and returns its data.
+    phase_name = "short scans while busy";
+    data = $urandom;
+    u_slave.write_word(32'h3C, data);
+    u_slave.latency_min = 200;
+    u_slave.latency_max = 200;
+    rises = cyc_rises;
+    accepted = u_slave.accepted_count;
+    issued = u_ref.issued_count;
+    refused = u_ref.refused_count;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h3C, 32'h0, cap);
+    status = {32'h0, 6'b0, st_short(0, 0, 0, 0, 1, 0, 0)};
+    // 5 steps: BUSY in REQ's position.
+    ctl_scan_steps(5, '1, 0, tdo_bits);
+    check_status_bits("5 steps while busy", 5, tdo_bits, status);
+    status[StShort] = 1'b1;
+    // 7 steps: SHORT in REQ's position.
+    ctl_scan_steps(7, '1, 0, tdo_bits);
+    check_status_bits("7 steps while busy", 7, tdo_bits, status);
+    // 8 steps: a status read of BUSY and SHORT, a reserved 0 in REQ's
+    // position.
+    ctl_scan_steps(8, '1, 0, tdo_bits);
+    check_status_bits("8-step status read while busy", 8, tdo_bits, status);
+    if (ctl_cyc !== 1'b1) error("the transfer did not go on through the short scans");
+    u_drv.idle_clocks(300);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("a read across three short scans", cap, st(1, 1, 0, 0, 0, 0), data);
+    if (cyc_rises - rises != 1 || u_slave.accepted_count - accepted != 1 ||
+        u_ref.issued_count - issued != 1 || u_ref.refused_count != refused)
+      error($sformatf(
+            "short scans while busy: %0d cycles on the bus, %0d issued and %0d refused (model), expected 1, 1, 0",
+            cyc_rises - rises,
+            u_ref.issued_count - issued,
+            u_ref.refused_count - refused
+            ));
+    // A request refused while busy, then a 6-step scan: REFUSED in REQ's
+    // position gives SHORT, not REFUSED again; the slave never answers, the
+    // transfer ends at the limit.
+    u_slave.latency_min = 1;
+    u_slave.latency_max = 1;
+    u_slave.hang_en = 1'b1;
+    u_slave.hang_addr = 32'h30;
+    rises = cyc_rises;
+    accepted = u_slave.accepted_count;
+    ctl_scan(1'b1, 1'b1, 4'hF, 8'h30, $urandom, cap);
+    ctl_scan(1'b1, 1'b1, 4'hF, 8'h34, 32'h3333_4444, cap);
+    ctl_expect("status while the slave does not answer", cap, st(0, 0, 0, 0, 1, 0), 32'h0);
+    status = {32'h0, 6'b0, st_short(0, 0, 0, 0, 1, 1, 0)};
+    ctl_scan_steps(6, '1, 0, tdo_bits);
+    check_status_bits("6 steps after a refusal", 6, tdo_bits, status);
+    u_drv.idle_clocks(300);
+    u_slave.hang_en = 1'b0;
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("a 6-step scan with REFUSED in REQ's position", cap, st_short(1, 0, 0, 1, 0, 0, 1),
+               32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("SHORT cleared by the next capture", cap, st(1, 0, 0, 1, 0, 0), 32'h0);
+    if (cyc_rises - rises != 1 || u_slave.accepted_count - accepted != 1)
+      error("a refused or short request reached the bus");
+    if (u_slave.read_word(32'h34) === 32'h3333_4444) error("the refused write was performed");
+
+    // Five TMS-high TCKs out of a CTL_ACCESS shift pass Update-DR: the TCK
+    // that leaves Shift-DR is a shifting step. One step with DONE 1 in REQ's
+    // position: SHORT; 46 steps: the request issues (its last bit the TDI 0
+    // of that TCK).
+    phase_name = "five TMS-high TCKs out of a CTL_ACCESS shift";
+    ctl_transfer(1'b1, 8'h08, 32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("status before one step and five TMS-high TCKs", cap, st(1, 1, 0, 0, 0, 0), 32'h0);
+    rises = cyc_rises;
+    u_drv.goto_state(TAP_SHIFT_DR);
+    u_drv.reset_by_tms();
+    u_drv.idle_clocks(10);
+    if (cyc_rises != rises) error("a one-step scan left by five TMS-high TCKs issued");
+    load_ir(OpCtlAccess);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("one step, then five TMS-high TCKs", cap, st_short(1, 1, 0, 0, 0, 0, 1), 32'h0);
+    data = $urandom & 32'h7FFF_FFFF;
+    request = {data, 8'h0C, 4'hF, 1'b1, 1'b1};
+    u_drv.goto_state(TAP_SHIFT_DR);
+    for (int bit_index = 0; bit_index < CtlDrW - 1; bit_index++)
+      u_drv.tck_cycle(1'b0, request[bit_index], tdo_bit);
+    u_drv.reset_by_tms();
+    u_drv.idle_clocks(20);
+    if (cyc_rises - rises != 1) error("a 46-step request left by five TMS-high TCKs did not issue");
+    if (u_slave.read_word(32'h0C) !== data)
+      error("a 46-step request left by five TMS-high TCKs did not write");
+
+    // Resets in a CTL_ACCESS scan: the count restarts at the next capture.
+    // Read data all ones, 30 steps, TRST_N, then a 20-step scan with
+    // RDATA[6] in REQ's position: SHORT (30 + 20 steps would issue).
+    phase_name = "resets in a CTL_ACCESS scan";
+    load_ir(OpCtlAccess);
+    u_slave.write_word(32'h28, 32'hFFFF_FFFF);
+    ctl_transfer(1'b0, 8'h28, 32'h0);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    status = cap;
+    status[StRefused] = 1'b0;
+    status[StShort] = 1'b0;
+    u_drv.goto_state(TAP_SHIFT_DR);
+    for (int bit_index = 0; bit_index < 30; bit_index++) u_drv.tck_cycle(1'b0, 1'b1, tdo_bit);
+    u_drv.pulse_trst(3);
+    load_ir(OpCtlAccess);
+    short_scan_known("TRST_N after 30 steps, then 20 steps", 20, 0, status);
+    // rst_n after 30 steps: the status is 0 and a 20-step scan issues
+    // nothing; a 46-step request after it does.
+    u_drv.goto_state(TAP_SHIFT_DR);
+    for (int bit_index = 0; bit_index < 30; bit_index++) u_drv.tck_cycle(1'b0, 1'b1, tdo_bit);
+    pin_reset(1'b0);
+    load_ir(OpCtlAccess);
+    short_scan_known("rst_n after 30 steps, then 20 steps", 20, 0, '0);
+    long_request("46 steps after rst_n in a scan", 46, 0);
+
+    // ACK and ERR together: both flags, RDATA as for an ACK (the read data
+    // of a read, 0 after a write); in the clock of the request and after a
+    // stall.
+    phase_name = "ACK and ERR together";
+    own_resp = 1'b1;
+    own_ack_at_request = 1'b1;
+    own_err_at_request = 1'b1;
+    own_rdata = $urandom;
+    data = own_rdata;
+    cyc_clocks = 0;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h18, 32'h0, cap);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("read answered with ACK and ERR together", cap, st(1, 1, 1, 0, 0, 0), data);
+    if (cyc_clocks != 1)
+      error($sformatf(
+            "CYC high for %0d clocks, expected 1 (ACK and ERR with the request)", cyc_clocks));
+    ctl_scan(1'b1, 1'b1, 4'hF, 8'h1C, $urandom, cap);
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("write answered with ACK and ERR together", cap, st(1, 1, 1, 0, 0, 0), 32'h0);
+    own_ack_at_request = 1'b0;
+    own_err_at_request = 1'b0;
+    own_stall_force = 1'b1;
+    own_rdata = $urandom;
+    data = own_rdata;
+    ctl_scan(1'b1, 1'b0, 4'hF, 8'h40, 32'h0, cap);
+    u_drv.idle_clocks(10);
+    if (ctl_cyc !== 1'b1 || ctl_stb !== 1'b1) error("no stalled request before ACK and ERR");
+    @(negedge clk);
+    own_ack_force = 1'b1;
+    own_err_force = 1'b1;
+    @(negedge clk);
+    own_ack_force   = 1'b0;
+    own_err_force   = 1'b0;
+    own_stall_force = 1'b0;
+    @(negedge clk);
+    if (ctl_cyc !== 1'b0 || ctl_stb !== 1'b0) error("CYC or STB high after ACK and ERR");
+    ctl_scan(1'b0, 1'b0, 4'h0, 8'h00, 32'h0, cap);
+    ctl_expect("stalled read answered with ACK and ERR together", cap, st(1, 1, 1, 0, 0, 0), data);
+    own_resp = 1'b0;
+    u_drv.goto_state(TAP_RUN_TEST_IDLE);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1460,14 +1880,17 @@ module tb_tap
       phase_beyond_model(800);
     end else if (mode == "rise_strobe") begin
       phase_rise_strobe();
+    end else if (mode == "short_scan") begin
+      phase_short_scans();
     end else begin
       error({"unknown +mode=", mode});
     end
     u_drv.idle_clocks(10);
     if (u_ref.mismatches != 0) error($sformatf("%0d mismatches with the model", u_ref.mismatches));
-    $display("INFO: %0d clocks, %0d TCK cycles, %0d transfers issued, %0d refused, %0d timed out",
-             clk_edges, u_drv.tck_rise_count, u_ref.issued_count, u_ref.refused_count,
-             u_ref.timeout_count);
+    $display(
+        "INFO: %0d clocks, %0d TCK cycles, %0d transfers issued, %0d refused, %0d timed out, %0d short requests dropped",
+        clk_edges, u_drv.tck_rise_count, u_ref.issued_count, u_ref.refused_count,
+        u_ref.timeout_count, u_ref.short_count);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
