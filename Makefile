@@ -139,7 +139,8 @@ clean:
 	  build/netlist build/*.log
 
 # Coverage: every Verilator test of the engine's and the wrapper's manifests,
-# built with line and user coverage in build/cov/; tests/coverage.py merges
+# built with line and user coverage in build/sim/verilator-cov/ (make test
+# runs the same builds) and run in build/cov/; tests/coverage.py merges
 # the data files, prints lines and branches per top and every cover point, and
 # writes the report to build/coverage/. A failing test, a missing tool or data
 # file, a figure under 90 %, a cover point never hit or a stale waiver of
@@ -149,7 +150,8 @@ COVERAGE_JOBS ?= $(shell nproc)
 coverage:
 	@command -v verilator_coverage >/dev/null || { echo "make coverage: verilator_coverage is not on PATH"; exit 1; }; \
 	rm -rf build/cov/run/verilator-cov build/coverage; mkdir -p build/coverage; start=$$SECONDS; \
-	$(PYTHON) tests/run.py --coverage --out build/cov -j $(COVERAGE_JOBS) > build/coverage/tests.log 2>&1; \
+	$(PYTHON) tests/run.py --coverage --out build/cov --sim-dir build/sim -j $(COVERAGE_JOBS) \
+	  > build/coverage/tests.log 2>&1; \
 	tests_rc=$$?; grep -E '^(FAIL|BUILD FAILED|XPASS|no tests)|passed, ' build/coverage/tests.log; \
 	echo "coverage: tests in $$((SECONDS - start))s (log build/coverage/tests.log)"; \
 	$(PYTHON) tests/coverage.py --runs build/cov/run/verilator-cov --out build/coverage; cov_rc=$$?; \

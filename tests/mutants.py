@@ -28,6 +28,8 @@ CLASSES = {"control": 15, "datapath": 15}
 MAX_WAIVERS = 2
 # The runner's own limits bound a test; this only catches a runner that hangs.
 RUNNER_SLACK = run.BUILD_TIMEOUT + 120
+# The build folder of make test (tests/run.py's default).
+SIM_DIR = REPO / "build" / "sim"
 RESULT = re.compile(r"^(PASS|FAIL) (\S+) verilator [0-9.]+s(?: \((.*)\))?$")
 
 
@@ -65,7 +67,7 @@ def read_table(path):
 
 
 def manifest_lines():
-    """Each test's manifest line, by name, exactly as written."""
+    """Each test's manifest and line, by name, exactly as written."""
     lines = {}
     for manifest in sorted((REPO / "tests").glob("*.tests")):
         for text in manifest.read_text().splitlines():
@@ -74,20 +76,22 @@ def manifest_lines():
             except run.ManifestError:
                 continue
             if test is not None:
-                lines[test["name"]] = text
+                lines[test["name"]] = (manifest.name, text)
     return lines
 
 
-def make_copy(folder, manifest_text):
-    """A fresh copy of the tree whose only manifest holds the given tests."""
+def make_copy(folder, manifest, manifest_text):
+    """A fresh copy of the tree whose only manifest holds the given test,
+    under the name of the manifest it comes from, so that the runner builds
+    it as in the tree (a coverage build for the coverage manifests)."""
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     for name in TREE:
         shutil.copytree(REPO / name, folder / name,
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
-    for manifest in (folder / "tests").glob("*.tests"):
-        manifest.unlink()
-    (folder / "tests" / "mutant.tests").write_text(manifest_text + "\n")
+    for path in (folder / "tests").glob("*.tests"):
+        path.unlink()
+    (folder / "tests" / manifest).write_text(manifest_text + "\n")
 
 
 def mutate(folder, row):
@@ -104,11 +108,17 @@ def mutate(folder, row):
     return ""
 
 
-def run_test(folder, test, timeout):
-    """Runs one test in a copy; returns (verdict, detail, seconds)."""
+def run_test(folder, test, timeout, base):
+    """Runs one test in a copy; returns (verdict, detail, seconds). Every copy
+    takes the Verilator runtime objects from the tree's own build folder; an
+    unchanged copy also builds there, where make test finds and reuses the
+    build while the sources are the same."""
     start = time.monotonic()
     cmd = [sys.executable, str(folder / "tests" / "run.py"), "--out", "out",
-           "--sim", "verilator", "-j", "1"]
+           "--sim", "verilator", "-j", "1",
+           "--runtime-cache", str(SIM_DIR / "verilator-runtime")]
+    if base:
+        cmd += ["--sim-dir", str(SIM_DIR)]
     with open(folder / "run.log", "w") as log:
         try:
             subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT,
@@ -171,13 +181,13 @@ def main():
         folder = out / name
         if test not in lines:
             return row, test, "ERROR", "unknown test", 0.0
-        make_copy(folder, lines[test])
+        make_copy(folder, *lines[test])
         if row is not None:
             stale = mutate(folder, row)
             if stale:
                 return row, test, "STALE", stale, 0.0
-        timeout = run.parse_line(lines[test])["timeout"] + RUNNER_SLACK
-        result = run_test(folder, test, timeout)
+        timeout = run.parse_line(lines[test][1])["timeout"] + RUNNER_SLACK
+        result = run_test(folder, test, timeout, row is None)
         # The simulator build is about 150 MB a copy; the logs stay.
         if not args.keep:
             shutil.rmtree(folder / "out" / "sim", ignore_errors=True)
