@@ -85,12 +85,13 @@ make ci
 
 runs lint, elab, formal, coverage and mutants, then every test, and closes
 with one line `N passed, N failed` (each of the five steps counts as one
-check). On a clean clone with an empty HOME, `bash .ci/run` printed
-`217 passed, 0 failed` after 17 minutes on 8 cores (with a layout running
-beside it; 14 minutes without); on 2 cores it is estimated, not measured, at
-about 50 minutes. Continuous integration runs `bash .ci/run`, which installs docutils if
-it is missing, checks that every tool above is on PATH and then runs
-`make ci`.
+check). On a clean clone with an empty HOME, `bash .ci/run` pinned to 2
+cores (`taskset -c 2,3`, other work on the machine's other cores) printed
+`259 passed, 0 failed` after 29.3 minutes: lint 7 s, elab 2 s, formal 6 s,
+coverage 735 s, mutants 192 s, test about 820 s. Continuous
+integration runs `bash .ci/run`, which installs docutils if it is missing,
+checks that every tool above is on PATH and that `build/` has 3 GB free, and
+then runs `make ci`.
 
 ## Make targets
 
@@ -120,7 +121,7 @@ failing test, listed under Known issues). A line that does not parse is a
 failure.
 
 For each test and simulator the runner builds once per top, sources and
-parameters (Verilator with `--binary --timing --assert`, implicit nets and
+parameters (Verilator with `--cc --exe --main --timing --assert`, implicit nets and
 elaboration `$fatal` as errors, random initial state `--x-initial unique
 --x-assign unique`; Icarus with `-g2012`; `-DSIM`, include folders `rtl` and
 `tb`), runs the `pre` command, then the simulation from the repository root
@@ -132,6 +133,19 @@ Logs are in `build/run/<simulator>/<test>/log.txt`. The runner prints every
 `FIGURE:` line of the logs. A known failing test that fails is reported but
 not counted; one that passes counts as a failure until it leaves the known
 issues.
+
+Builds on few cores: the runner starts as many jobs as the CPUs it may use,
+the longest build-and-run chains first (durations of earlier runs in
+`build/sim/times.json`). A Verilator build keeps only its executable and is
+reused while its key (tool versions, flags, top, parameters, every source by
+content) and every file Verilator read are unchanged; the engine's and the
+wrapper's tests (the manifests `make coverage` measures) are always built
+with line and user coverage, so `make coverage` and `make test` run the same
+executables (the counters change no behaviour; `make test` runs them from
+random initial state, `make coverage` from zeros). The Verilator runtime
+objects are compiled once per flag set (`build/sim/verilator-runtime/`), and
+a model's precompiled header once where its fast and slow compile commands
+are the same.
 
 The test plan (`doc/testplan.rst`) lists what each test checks.
 
@@ -158,14 +172,14 @@ each layout is of the RTL on main). `make pnr` checks the worst setup and
 hold slack over both corners from the flow's metrics; the per-corner figures
 were read with OpenSTA from each final database, by hand (not a make
 target). Cells after layout: wrapper 492, engine 9,769, engine at 64 tiles
-23,958 (5,590 flops), TAP 1,143, PRPG 2,249, MISR 5,946.
+23,958 (5,590 flops), TAP 1,132, PRPG 2,249, MISR 5,946.
 
 | top | parameters | worst setup slack (slow / fast) | worst hold slack (slow / fast) |
 |---|---|---|---|
 | `herd_tam_wrapper` | defaults | +9.77 / +11.26 ns | +0.25 / +0.10 ns |
 | `herd_tam_engine` | defaults (N_TILES = 16) | +8.52 / +11.43 ns | +0.48 / +0.13 ns |
 | `herd_tam_engine` | N_TILES = 64 (`flow/engine64`) | +8.42 / +11.43 ns | +0.38 / +0.15 ns |
-| `herd_tam_tap` | defaults (IR_W = 4) | +12.49 / +14.90 ns | +0.52 / +0.15 ns |
+| `herd_tam_tap` | defaults (IR_W = 4) | +12.47 / +15.02 ns | +0.44 / +0.14 ns |
 | `herd_tam_prpg` | defaults | +9.56 / +14.19 ns | +0.46 / +0.15 ns |
 | `herd_tam_misr` | defaults | +7.59 / +13.49 ns | +0.41 / +0.15 ns |
 
@@ -198,14 +212,18 @@ Chapter `doc/spec_tap.rst`, file list `rtl/tap.f`, bound checker
   one UpdateWR clock per Update-DR; WRSTN low in Test-Logic-Reset.
 - CTL_ACCESS: single Wishbone B4 pipelined transfers on the TAP's own master,
   with status (done, ACK, ERR, no response within 256 clocks, busy, refused
-  while busy).
+  while busy, short scan); a request issues only after at least 46 shifting
+  steps since Capture-DR, so a short scan never sends captured status bits
+  as a request, while the longer scans of a board chain keep the last 46.
 
-Tests (`make test`, `tests/tap.tests`, 7 tests on both simulators):
+Tests (`make test`, `tests/tap.tests`, 14 tests on both simulators):
 `tap_unit*` compare every output and the controller state with a
 clock-accurate model of the chapter at every clock (every transition, each
 reset route, capture values, the chapter's scan example on the WSC and the
 pad port, every bridge case, resets in shifts, TCK at the limit, at random
-slower phases and beyond the limit); `tap_chip`, `tap_chip_n4` run the
+slower phases and beyond the limit, the bridge's edge cases, short, full
+and padded CTL_ACCESS scans, a narrow TMS/TDI window and TDO read at the
+rising edge); `tap_chip`, `tap_chip_n4` run the
 engine and the wrappers from the pins only (WIR load and readback through
 WIR_SCAN, an inward run programmed and read out through CTL_ACCESS against
 the model, TRST_N in a WIR scan, then a second correct run); `tap_alone`
@@ -229,13 +247,17 @@ strobe or the engine-busy input is high is refused; an engine strobe during a
 PRPG run is dropped and flagged. Chapter `doc/spec_prpg.rst`, file list
 `rtl/prpg.f`, bound checker `sva/prpg_sva.f`, flow settings `flow/prpg/`.
 
-Tests (`make test`, `tests/prpg.tests`, 24 tests on both simulators): the
+Tests (`make test`, `tests/prpg.tests`, 26 tests on both simulators): the
 model (`model/herd_tam_prpg_model.py --check`) proves the chapter's
 polynomial, phase and separation tables; unit tests compare the TAM outputs
 clock by clock with the model at N_TILES 4, 5, 16 and 64 and TAM_W 1, 3 and
 8, a full 65,535-beat period at PRPG_W = 16, forwarding bit for bit under
 random engine traffic, the hand-over, every bad register input, aborts at 14
-points and resets in shift beats; chip level (`prpg_chip*`), an engine
+points and resets in shift beats, START at and after a run's end edge,
+byte enables and CYC/STB qualification of every register, resets at the
+START's accept edge and in an abort pulse; the bound checker keeps a run
+model of its own (mask, beats, patterns latched at the start pulse) and
+checks every strobe and WPI change against it; chip level (`prpg_chip*`), an engine
 inward run through the stage with the exact run time, a PRPG run in INTEST
 whose stimulus reaches every wrapper exactly as the model says and leaves
 every tile's scan cells in the model's state, then a correct engine run.
@@ -256,14 +278,16 @@ majority"), together `2 x N_TILES + 1` clocks. Chapter `doc/spec_misr.rst`,
 file list `rtl/misr.f`, bound checker `sva/misr_sva.f`, flow settings
 `flow/misr/`.
 
-Tests (`make test`, `tests/misr.tests`, 27 tests on both simulators): a
+Tests (`make test`, `tests/misr.tests`, 34 tests on both simulators): a
 clock-by-clock model of the chapter (`model/herd_tam_misr_model.py`, whose
 `--check` also proves the polynomial table and the chapter's examples)
 against every output in every clock: signatures at each width with random
 WPO in every clock and random slot order, lane and tile masks, the
 read-modify-write at N_TILES = 4 and latency 3, the sweeps with 0, 1,
 several, half and half-plus-one outliers and no majority, every bad input,
-resets in compaction, in the drain and in each sweep. Field self-test at chip
+resets in compaction, in the drain and in each sweep, requests with STB
+and no CYC or CYC and no STB, STOP at the ARM's command edge and after, and
+every WPO bit the model does not sample driven X in Icarus. Field self-test at chip
 level (`misr_chip*`) with the PRPG and with the engine driving wrappers in
 INTEST around the behavioural tiles with seeded stuck faults: every fault
 the model calls observable located as an outlier failing the golden compare,
@@ -282,6 +306,14 @@ Release 1.0 (engine and wrapper):
 - The proofs, coverage figures and mutants cover the engine and the wrapper
   only; the companion blocks are not in `make formal`, `make coverage` or
   `make mutants` yet (their tests and bound checkers run in `make test`).
+  A line and branch measurement of each companion's tests, run by hand and
+  not by a make target, left only unreachable case defaults (and the MISR
+  RAM wrapper's read-enable else arm, whose enable is tied high) unhit;
+  one-line faults tried by hand on copies found the test gaps closed since.
+- CI on 2 cores takes 29 minutes against the half-hour aim, and lint, elab
+  and test there take about 14 minutes against their ten-minute aim; the
+  engine sequencer's unit bench (six parameter sets, about 140 s of CPU a
+  build) and the Icarus runs are the largest shares.
 - `make pnr` was run once for each top on the RTL on main. Hold slack at
   the fast corner is 0.10 to 0.15 ns on every top, at or just above the
   flow's 0.1 ns repair margin.
@@ -297,15 +329,17 @@ Release 1.0 (engine and wrapper):
   runs with STALL bursts after record 0 (`top_corner_n4`, `top_n64`) expect
   0 lost slots on the assumption that the master requests as soon as the
   prefetch FIFO has room.
-- Not covered by a test: a fetch timeout expiring in the clock ending at
-  S + 1 of a stopped run (S the stop edge). A stop at a stalled issue edge, a
-  stall between the failing slot and S, resets in a stopped run's drain and
-  fetch ERRs at S and S + 1 are checked in the engine's unit test
-  (`engine_seq*`) only, not at the top level.
-- WPO in BYPASS is checked at the top level at the default parameters only
-  (TAM_W = 8, TAM_LATENCY = 0; the wrapper unit test covers the other
-  widths); the specification does not say whether WRSTN clears the parallel
-  bypass register, and no test checks it.
+- A fetch timeout at or after the stop edge S of a stopped run is checked
+  in the engine's unit test (`engine_seq*`) only, not at the top level (the
+  top-level bench cannot place a timeout at an exact edge). A stop at a
+  stalled issue edge, stalls between the failing slot and S, SOFT_RESET and
+  pin reset in the drain and fetch ERRs at S - 1, S and S + 1 are checked at
+  both levels (`top_stop_drain*`), on the assumption that the fetch requests
+  as soon as the prefetch FIFO has room.
+- WPO in BYPASS is checked at the top level at TAM_W 8 and 3, TAM_LATENCY 0,
+  1 and 2 (`top_modes*`); the top-level model marks the bypass register
+  unknown after WRSTN, so WRSTN's keeping it (specified, and checked in the
+  wrapper unit test) is not checked through the engine's soft reset.
 - `top_saturation` now checks FAIL_SKIP = 0xFFFF on the saturated tile; the
   first-fail fields of a saturated tile with FAIL_SKIP = 0 are checked in
   the checker's unit test only (`engine_checker_n4_sat`).
@@ -333,13 +367,15 @@ herd_tam_tap:
   the arbitration with a host is the integrator's and is not tested.
 - TCK beyond the limit is tested for legal states, one-clock enables, no
   hang and recovery only, as the chapter promises nothing else.
-- If a slave raises ACK and ERR in the same clock (a protocol breach), the
-  chapter says both that RDATA loads the read data and that it is 0 after
-  ERR; the RTL loads the data.
 - The controller-state comparison of `tap_unit*` reads the TAP's internal
   state net, so those tests run on the RTL only; the routed netlist was run
   with `tap_alone` and `tap_chip` by hand, not by a make target.
-- `make pnr` was run once, at IR_W = 4.
+- `make pnr` was run once, at IR_W = 4 (again after the short-scan check
+  was added).
+- The TCK limit of clk / 4 holds for a tester that reads TDO late in the
+  high phase; a device that samples TDO at the rising edge (the next device
+  of a board chain, a probe) needs four clocks of TCK low, as the chapter's
+  Clocking section says (`tap_unit_rise_strobe` checks that figure).
 
 herd_tam_prpg:
 
@@ -351,18 +387,23 @@ herd_tam_prpg:
   runs is the integrator's rule and is not tested.
 - One seed a run (no reseed within a run); inward patterns only (the PRPG
   forwards the engine's update strobe but never drives one).
-- Not covered: RUN_CYCLES saturation, a reset at the START accept edge or in
-  the start-pulse clock, the exact edge at which `irq_o` changes, a reset
-  during a chip-level PRPG run; the period at PRPG_W = 24 and 32 is proved
-  by the model only (simulation checks a few hundred beats).
+- With `eng_busy_i` tied low, a PRPG START in a clock of an engine run that
+  carries no strobe (prefill, an inactive slot, a stall, the drain) is
+  accepted; the engine's later strobes are dropped with ERROR.COLLISION and
+  that engine run's results are void with no error on the engine's side (the
+  chapter states it).
+- Not covered: RUN_CYCLES saturation (and the bound checker's saturated
+  branch), a reset during a chip-level PRPG run; the period at PRPG_W = 24
+  and 32 is proved by the model only (simulation checks a few hundred
+  beats).
 
 herd_tam_misr:
 
 - The first pattern's unload of unknown chain contents is handled by a usage
   rule of the chapter (one pattern before ARM, or masked lanes); SHIFT_COUNT
   is 32 bits, so a longer run ends by STOP; no 64-bit signature width.
-- The chapter leaves open, and the tests do not check: the edge that sets a
-  refused command's error bit or ERROR.STROBE (and so their race with a
-  write-one-to-clear in the same clock), what a STOP accepted in the ARM
-  pulse clock or on a count-end edge does, whether an inactive tile can
-  break the compaction rule. SLOT_COUNT saturation is not tested.
+- The chapter now states the edges of a refused command's error bit,
+  ERROR.STROBE and SLOT_COUNT, but the model still leaves those bits
+  uncompared for a few clocks around them, so their race with a
+  write-one-to-clear in the same clock is not checked. SLOT_COUNT
+  saturation is not tested (no run reaches 2^32 - 1 slots).
