@@ -3,8 +3,9 @@ Coverage
 
 ``make coverage`` builds every Verilator test of ``unit_wrapper.tests``,
 ``unit_engine.tests``, ``top.tests`` and ``unit_cov.tests`` with line and
-user coverage (``tests/run.py --coverage``, builds and runs in
-``build/cov/``), merges the runs' data files with ``verilator_coverage`` and
+user coverage (``tests/run.py --coverage``, builds in
+``build/sim/verilator-cov/``, which ``make test`` reuses while no file has
+changed, runs in ``build/cov/``), merges the runs' data files with ``verilator_coverage`` and
 measures each top over the files of its list, ``rtl/engine.f`` and
 ``rtl/wrapper.f``. Companion blocks' manifests measure their own tops and are
 not part of it. The coverage runs start from zero initial state instead of a
