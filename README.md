@@ -88,7 +88,9 @@ with one line `N passed, N failed` (each of the five steps counts as one
 check). On a clean clone with an empty HOME, `bash .ci/run` pinned to 2
 cores (`taskset -c 2,3`, other work on the machine's other cores) printed
 `259 passed, 0 failed` after 29.3 minutes: lint 7 s, elab 2 s, formal 6 s,
-coverage 735 s, mutants 192 s, test about 820 s. Continuous
+coverage 735 s, mutants 192 s, test about 820 s. On 8 cores, unpinned, it
+printed `259 passed, 0 failed` after 10.1 minutes (coverage 256 s, mutants
+77 s) and left 608 MB in `build/`. Continuous
 integration runs `bash .ci/run`, which installs docutils if it is missing,
 checks that every tool above is on PATH and that `build/` has 3 GB free, and
 then runs `make ci`.
