@@ -28,8 +28,6 @@ CLASSES = {"control": 15, "datapath": 15}
 MAX_WAIVERS = 2
 # The runner's own limits bound a test; this only catches a runner that hangs.
 RUNNER_SLACK = run.BUILD_TIMEOUT + 120
-# The build folder of make test (tests/run.py's default).
-SIM_DIR = REPO / "build" / "sim"
 RESULT = re.compile(r"^(PASS|FAIL) (\S+) verilator [0-9.]+s(?: \((.*)\))?$")
 
 
@@ -116,9 +114,9 @@ def run_test(folder, test, timeout, base):
     start = time.monotonic()
     cmd = [sys.executable, str(folder / "tests" / "run.py"), "--out", "out",
            "--sim", "verilator", "-j", "1",
-           "--runtime-cache", str(SIM_DIR / "verilator-runtime")]
+           "--runtime-cache", str(run.RUNTIME_DIR)]
     if base:
-        cmd += ["--sim-dir", str(SIM_DIR)]
+        cmd += ["--sim-dir", str(run.SIM_DIR)]
     with open(folder / "run.log", "w") as log:
         try:
             subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT,
