@@ -838,8 +838,9 @@ sampled by that edge.
        accept raises ``regs_run_abort`` at once)
    * - ``seq_fetch_stop``
      - seq -> fetch
-     - pulse when the run is aborted or ends: fetch drops CYC, empties the
-       FIFO and ignores later ACK and ERR
+     - pulse in the clock after an abort or stop edge, or in the clock ending
+       at a completed run's end edge: fetch drops CYC, empties the FIFO and
+       ignores later ACK and ERR
    * - ``fetch_seq_rec``, ``fetch_seq_valid``
      - fetch -> seq
      - FIFO head; valid in the clock after the edge that sampled the ACK
@@ -849,7 +850,8 @@ sampled by that edge.
    * - ``fetch_err``, ``fetch_timeout``
      - fetch -> seq, regs
      - exclusive pulses in the clock after ERR is sampled, or after the
-       timeout count reaches FETCH_TIMEOUT; each aborts the run
+       timeout count reaches FETCH_TIMEOUT; each aborts a run still in
+       prefill or issue (Timing, Abort)
    * - ``fetch_regs_fail_addr``
      - fetch -> regs
      - address of the failing request, cleared at start
@@ -872,7 +874,8 @@ sampled by that edge.
      - seq -> regs, checker
      - pulse in the clock ending at the end edge, with the run's outcome
        (aborted and stopped are flops set at the abort or stop edge, cleared
-       by the start pulse, never both 1)
+       by the start pulse, never both 1; regs and checker take them only with
+       the end pulse)
    * - ``chk_seq_fail``
      - checker -> seq
      - combinational: the compare in this clock has a failing bit (a valid
@@ -920,9 +923,10 @@ Run time. The engine waits a fixed prefill window: the first slot issues at
 edge ``I0 = E0 + N_TILES + 1`` whatever the latency, which is enough when
 latency <= N_TILES - 2 (record 0 reaches the FIFO at edge E0 + 2 + latency
 and is usable one clock later). Slots then issue one per clock. The last slot
-of an inward run issues at ``I0 + N_TILES * PAT_COUNT * (L + 1) - 1`` and its
-result is written ``TAM_LATENCY + 3`` edges later, at the end edge, where
-RUN_END, the done map and the DONE interrupt status are set:
+of an inward run issues at ``I0 + N_TILES * PAT_COUNT * (L + 1) - 1`` (a
+capture slot, which writes no context) and the run ends ``TAM_LATENCY + 3``
+edges later, at the end edge, where RUN_END, the done map and the DONE
+interrupt status are set:
 
 .. list-table::
    :header-rows: 1
@@ -983,10 +987,11 @@ their clocks. STALL_CYCLES also counts a stall between If and S, which does
 not move S. The stop is taken only while the issue stage still has slots to
 issue (S <= the edge at which the run's last slot would issue, which is then
 not issued); a failing compare at a later edge (the failing slot is one of
-the run's last ``TAM_LATENCY + 2`` slots) is not a stop: the run completes at
-its normal end edge as if the bit were 0. An abort request in the clock ending
-at S wins over the stop (the run is aborted); one that comes after S is
-ignored like an abort after the last slot, and the run ends stopped. A run
+the run's last ``TAM_LATENCY + 2`` slots) is compared and recorded as usual
+but is not a stop: the run completes at its normal end edge. An abort request
+in the clock ending at S wins over the stop (the run is aborted); one that
+comes after S is ignored like an abort after the last slot, and the run ends
+stopped. A run
 with no failing compare takes exactly the normal run time. The fetch stops as
 for a software abort: the sequencer's fetch stop pulse is registered at S,
 so CYC is high at most in the clock ending at S + 1 and low from the clock
@@ -1164,10 +1169,14 @@ Registers
 32-bit registers at byte offsets; the control slave acknowledges every
 accepted request one clock later, accepts back-to-back requests, honours
 ``ctl_sel_i`` on writes and answers ERR for any offset not listed. Writes to
-read-only registers are acknowledged and ignored. ``ctl_stall_o`` is high for
-one clock after a DIAG_INDEX write is accepted and in the clock after a run's
-end edge, so the next access sees the new tile, or the context the run left,
-never a pipeline read; it is low otherwise.
+read-only registers are acknowledged and ignored. Read data is the register's
+value in the clock of the accept (the flops after the edge before it). Bits
+outside a register's fields are ignored on write and read 0. CTRL, ERROR and
+IRQ_STATUS act only on a write with ``ctl_sel_i[0]`` set. ``ctl_stall_o`` is
+high for one clock after a DIAG_INDEX write is accepted and in the clock after
+a run's end edge (no request is accepted at the edge ending that clock), so
+the next access sees the new tile, or the context the run left, never a
+pipeline read; it is low otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1193,14 +1202,19 @@ never a pipeline read; it is low otherwise.
      - CTRL
      - WO
      - 0
-     - [0] START, [1] ABORT, [2] SOFT_RESET; reads 0
+     - [0] START, [1] ABORT, [2] SOFT_RESET; reads 0. SOFT_RESET includes
+       ABORT; a START written with either is dropped and sets no error bit
+       (0x3 acts as ABORT, 0x5 to 0x7 as SOFT_RESET). ABORT leaves a serial
+       command running
    * - 0x0C
      - STATUS
      - RO
      - 0
      - [0] RUN_BUSY, [1] SER_BUSY, [2] RUN_END, [3] ABORTED, [5:4] ABORT_CAUSE
-       (0 none, 1 fetch ERR, 2 timeout, 3 software), [6] ANY_FAIL, [7] WSC_EXT,
-       [8] STOPPED (the last run ended by stop on fail; ABORTED is then 0)
+       (0 none, 1 fetch ERR, 2 timeout, 3 software), [6] ANY_FAIL (FAIL_MAP
+       not 0, live), [7] WSC_EXT, [8] STOPPED (the last run ended by stop on
+       fail; ABORTED is then 0). RUN_END, ABORTED, ABORT_CAUSE and STOPPED
+       change together at the end edge, as RUN_BUSY falls
    * - 0x10
      - ERROR
      - W1C
@@ -1248,9 +1262,10 @@ never a pipeline read; it is low otherwise.
      - RW
      - 0
      - [15:0] clocks without ACK or ERR while CYC is high before an abort;
-       0 = off. The count includes the clock in which a request is
-       presented, so the value must exceed the slave's longest read latency
-       plus its STALL clocks (1 always aborts)
+       0 = off. One count for the bus, not per request: it restarts after
+       every ACK or ERR and while CYC is low. The count includes the clock
+       in which a request is presented, so the value must exceed the slave's
+       longest read latency plus its STALL clocks (1 always aborts)
    * - 0x3C
      - FAIL_SKIP
      - RW
@@ -1281,22 +1296,27 @@ never a pipeline read; it is low otherwise.
      - RUN_CYCLES
      - RO
      - 0
-     - clocks of the current or last run
+     - clocks of the current or last run: 1 at E0 + 1, one more at every
+       edge up to the end edge, so a read accepted at A during a run returns
+       A - 1 - E0 for E0 + 2 <= A <= the end edge
    * - 0x64
      - STALL_CYCLES
      - RO
      - 0
-     - lost slots of the current or last run
+     - lost slots of the current or last run, counted at each stalled
+       issue edge
    * - 0x68
      - FAIL_ADDR
      - RO
      - 0
-     - byte address of the request that got ERR or timed out
+     - byte address of the request that got ERR or, for a timeout, of the
+       oldest unanswered request (the presented one if none is outstanding)
    * - 0x70
      - DIAG_INDEX
      - RW
      - 0
-     - [5:0] tile whose context the window shows
+     - [5:0] tile whose context the window shows; at or above N_TILES the
+       window reads 0
    * - 0x74
      - DIAG_CTX0
      - RO
@@ -1317,24 +1337,36 @@ never a pipeline read; it is low otherwise.
      - RW
      - 0
      - [1:0] OP (0 WIR broadcast, 1 scan, 2 wrapper reset), [2] TARGET_DR,
-       [3] CAPTURE, [4] UPDATE, [12:8] LENGTH - 1, [19:16] OPCODE; a write
-       starts the command
+       [3] CAPTURE, [4] UPDATE, [12:8] LENGTH - 1, [19:16] OPCODE. Every
+       write stores its value, refused or not; one that is not refused
+       starts the stored command, whatever ``ctl_sel_i``; a running command
+       keeps the fields it started with
    * - 0x84
      - SER_DIN
      - RW
      - 0
-     - bit i is driven on WSI in shift i
+     - bit i is driven on WSI in shift i of a scan; copied when a command
+       starts, so a write accepted after the SER_CMD write serves the next
+       command; OP 0 and 2 do not use it
    * - 0x88
      - SER_DOUT
      - RO
      - 0
-     - bit i is WSO sampled in shift i; bits at or above LENGTH are 0
+     - bit i is WSO sampled in shift i of a scan; bits at or above LENGTH
+       are 0. Cleared at A + 1, A the accept edge of a SER_CMD write that is
+       not refused (OP 0 and 2 leave it 0); a scan stores WSO in bit i at
+       the edge ending shift i, so a read accepted from A + 2 on shows the
+       bits received so far. A refused SER_CMD and a run leave it unchanged;
+       SOFT_RESET does not clear it (a scan it stops stores the shift of the
+       clock after the accept)
    * - 0x8C
      - WSC_SEL
      - RW
      - 0
      - [0] EXTERNAL: the wrappers' WSC and WSI come from ``ext_wsc_i``,
-       ``ext_wsi_i``
+       ``ext_wsi_i``. Loaded at the accept edge A of a write that is not
+       refused; ``wsc_o`` and ``wsi_o`` are an unregistered mux of it and
+       follow the new source from the clock after A
    * - 0x90, 0x94
      - STOP_MAP0, 1
      - RO
@@ -1346,12 +1378,20 @@ command that starts them. The diagnosis window reads the context of tile
 DIAG_INDEX while no run is busy; while a run is busy the context RAM's read
 port belongs to the checker and DIAG_CTX0/1/2 read 0. Summary maps and counters
 are live at all times. ``irq_o = (IRQ_STATUS.DONE & IRQ_EN.DONE) |
-(IRQ_STATUS.ERROR & IRQ_EN.ERROR)``.
+(IRQ_STATUS.ERROR & IRQ_EN.ERROR)``. In ERROR and IRQ_STATUS.DONE a new event
+wins over a write-one-to-clear accepted at the edge that sets the bit
+(FETCH_ERR and FETCH_TIMEOUT: the edge after the ERR is sampled or the count
+is reached, which is Ax when it aborts the run; DONE: the end edge); the
+write still clears its other bits.
 
-START clears the fail, abort, stop and done maps, the contexts (valid
-vector), RUN_CYCLES, STALL_CYCLES, FAIL_ADDR, RUN_END, ABORTED, ABORT_CAUSE
-and STOPPED, and latches PAT_BASE, PAT_COUNT, SHIFT_BEATS, RUN_MODE,
-TILE_MASK, FETCH_TIMEOUT and FAIL_SKIP. Writes to them during a run take effect at the next START.
+START clears RUN_END, ABORTED, ABORT_CAUSE and STOPPED at E0. At E0 + 1 it
+clears the fail, abort, stop and done maps (so ANY_FAIL), the contexts (valid
+vector), STALL_CYCLES and FAIL_ADDR, sets RUN_CYCLES to 1, and latches
+PAT_BASE, PAT_COUNT, SHIFT_BEATS, RUN_MODE, TILE_MASK (into ACTIVE_MAP),
+FETCH_TIMEOUT and FAIL_SKIP as they stand after E0. A read accepted at
+E0 + 1 still shows the last run's maps, counters and FAIL_ADDR (the window
+already reads 0); a write to one of these registers accepted at E0 + 1 or
+later reads back at once but reaches only the next run. START clears neither ERROR nor IRQ_STATUS.DONE.
 
 Serial commands
 ===============
@@ -1385,7 +1425,9 @@ in which its WRSTN is low, so a
 SER_CMD or a START in that window is refused as busy. A WSC_SEL
 write that changes the value while a run or a serial command is busy is
 refused (WSC_SEL_REFUSED). WRSTN reaching the wrappers is the AND of the
-engine's and, when selected, the external source's.
+engine's and, when selected, the external source's. START does not check
+WSC_SEL: a run drives only the parallel port (WPC, WPI), and an external
+source keeps the WSC through it.
 
 Errors and resets
 =================
@@ -1406,8 +1448,11 @@ Errors and resets
    * - no ACK within FETCH_TIMEOUT clocks (not 0)
      - abort as for ERR with ERROR.FETCH_TIMEOUT and cause 2
    * - CTRL.ABORT during a run
-     - abort, cause 3, no error bit (an ERR or timeout that arrives in the
-       clock the abort is taken still sets its own error bit)
+     - abort, cause 3, no error bit. A fetch ERR sampled at the ABORT
+       write's accept edge or earlier (a timeout count reaching
+       FETCH_TIMEOUT in the clock ending at it or earlier) aborts first,
+       cause 1 or 2; one sampled at Ax (reaching it in the clock ending at
+       Ax) still sets its error bit and FAIL_ADDR, and the cause stays 3
    * - failing compare with RUN_MODE.STOP_ON_FAIL
      - stop, not an abort: no error bit, STATUS.STOPPED, RUN_END,
        STOP_MAP = ACTIVE_MAP, DONE_MAP = ABORT_MAP = 0, IRQ_STATUS.DONE;
@@ -1416,7 +1461,8 @@ Errors and resets
    * - START while a run or a serial command is busy
      - ERROR.START_BUSY; nothing changes; the running operation goes on
    * - START with no active tile, PAT_COUNT 0 or SHIFT_BEATS 0
-     - ERROR.START_CONFIG; no fetch, nothing runs, no status changes
+     - ERROR.START_CONFIG (checked only when not busy: a busy START sets
+       START_BUSY alone); no fetch, nothing runs, no status changes
    * - serial command while a run is busy
      - ERROR.SER_REFUSED, nothing shifts, the run's result stands
    * - undefined WIR opcode
@@ -1425,7 +1471,9 @@ Errors and resets
      - engine idle, all registers at reset values, WRSTN low while in reset,
        every wrapper NORMAL
    * - CTRL.SOFT_RESET
-     - a run is aborted (cause 3) and a serial command stops at once; WRSTN
+     - a run is aborted (cause 3); a serial command makes its WSC action of
+       the clock after the accept, then stops (a scan keeps in SER_DOUT the
+       bits it received); WRSTN
        is driven low for 2 clocks once no run is busy (at once when idle,
        after the aborted run's end edge otherwise, so every slot in flight is
        sampled before its wrapper leaves INTEST): every wrapper NORMAL;

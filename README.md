@@ -345,6 +345,22 @@ Release 1.0 (engine and wrapper):
 - `top_saturation` now checks FAIL_SKIP = 0xFFFF on the saturated tile; the
   first-fail fields of a saturated tile with FAIL_SKIP = 0 are checked in
   the checker's unit test only (`engine_checker_n4_sat`).
+- The engine chapter's register clauses below were compared with the RTL
+  by simulation runs outside the suite (Icarus and Verilator at N_TILES
+  16, DIAG_INDEX also at 4, 5 and 12; the ABORT against ERR edges in Icarus
+  only); no committed test checks them: reads
+  accepted at E0 + 1 (the last run's maps, counters and FAIL_ADDR) and
+  RUN_CYCLES edge by edge; a write-one-to-clear at the edge that sets
+  FETCH_ERR, FETCH_TIMEOUT or IRQ_STATUS.DONE; DIAG_INDEX at or above
+  N_TILES; FAIL_ADDR of a timeout with a stalled request presented; several
+  CTRL bits in one write and an ABORT write against a fetch ERR at the edges
+  around it; WSC_SEL's switching edge; SER_DIN written during a command;
+  SER_DOUT cleared by OP 0 and 2, read during a scan and after a SOFT_RESET;
+  the WSC action of a serial command in the clock after a SOFT_RESET accept.
+- A SER_CMD write with `ctl_sel_i` 0 changes no field but starts the
+  stored command, and a START is taken while WSC_SEL.EXTERNAL is 1 (the
+  external source keeps the WSC through the run); the specification states
+  both as the engine does them.
 - A table line of `tests/mutants.tsv` is tied to its RTL line: any edit of a
   mutated line makes `make mutants` fail as stale until the table is redrawn.
 - Four cover points are hit by one test each (`top_saturation` or
