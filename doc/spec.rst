@@ -1391,7 +1391,8 @@ PAT_BASE, PAT_COUNT, SHIFT_BEATS, RUN_MODE, TILE_MASK (into ACTIVE_MAP),
 FETCH_TIMEOUT and FAIL_SKIP as they stand after E0. A read accepted at
 E0 + 1 still shows the last run's maps, counters and FAIL_ADDR (the window
 already reads 0); a write to one of these registers accepted at E0 + 1 or
-later reads back at once but reaches only the next run. START clears neither ERROR nor IRQ_STATUS.DONE.
+later reads back at once but reaches only the next run. START clears neither
+ERROR nor IRQ_STATUS.DONE.
 
 Serial commands
 ===============
