@@ -620,9 +620,10 @@ def load_times():
         return {}
 
 
-def save_times(times, measured):
-    """Durations of this run over those of earlier ones, for the order of the
-    next; written whole to a new file and renamed, so a reader never sees half."""
+def save_times(measured):
+    """Durations of this run over those on file now (another runner may have
+    written since this one started), for the order of the next; written whole
+    to a new file and renamed, so a reader never sees half."""
     merged = {**load_times(), **measured}
     scratch = SIM_DIR / f"{TIMES}.{os.getpid()}"
     try:
@@ -812,7 +813,7 @@ def main():
         scheduler.submit(estimate_build(build, times) + longest,
                          lambda b=build: build_job(b))
     scheduler.run()
-    save_times(times, measured)
+    save_times(measured)
     for error in scheduler.errors:
         print(f"FAIL runner error: {error}")
         failed += 1
