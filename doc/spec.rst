@@ -834,8 +834,10 @@ sampled by that edge.
    * - ``regs_soft_reset``
      - regs -> serial
      - pulse in the clock after a SOFT_RESET write is accepted while no run
-       is busy, else in the clock after the aborted run's end edge (the
-       accept raises ``regs_run_abort`` at once)
+       is busy (one clock later if the pulse is high in the clock ending at
+       the accept), else in the clock after the run's end edge, one pulse
+       for every SOFT_RESET accepted up to it (the accept raises
+       ``regs_run_abort`` at once)
    * - ``seq_fetch_stop``
      - seq -> fetch
      - pulse in the clock after an abort or stop edge, or in the clock ending
@@ -949,12 +951,13 @@ interrupt status are set:
 RUN_CYCLES holds the number of edges after E0 up to and including the end
 edge (it saturates at 2^32 - 1). No lost slot happens while the read latency,
 plus any STALL clocks before record 0 is accepted, is at most
-``N_TILES - 2``; after record 0, four records of prefetch cover the rest of
-the run with ample margin (a record is needed every ``N_TILES`` clocks).
+``N_TILES - 2``; after record 0 no slot is lost while each request's STALL
+clocks plus its read latency are at most ``N_TILES - 2``.
 
 Stall. At the first slot of a shift beat the issue stage pops the next
 record. If the FIFO is empty it holds: no slot issues, no strobe reaches any
-tile, the slot counter does not advance, and STALL_CYCLES counts the clock.
+tile, the slot counter does not advance, and STALL_CYCLES counts the clock
+(not at an abort or stop edge, Ax or S below).
 Stalls happen only at beat boundaries; everything after the issue stage
 drains, so a stall produces no compare.
 
@@ -1220,7 +1223,9 @@ pipeline read; it is low otherwise.
      - W1C
      - 0
      - [0] FETCH_ERR, [1] FETCH_TIMEOUT, [2] START_BUSY, [3] START_CONFIG,
-       [4] SER_REFUSED, [5] WSC_SEL_REFUSED
+       [4] SER_REFUSED, [5] WSC_SEL_REFUSED. START_BUSY, START_CONFIG,
+       SER_REFUSED and WSC_SEL_REFUSED are set at the refused write's
+       accept edge
    * - 0x14
      - IRQ_EN
      - RW
@@ -1304,13 +1309,15 @@ pipeline read; it is low otherwise.
      - RO
      - 0
      - lost slots of the current or last run, counted at each stalled
-       issue edge
+       issue edge, not at the abort or stop edge
    * - 0x68
      - FAIL_ADDR
      - RO
      - 0
      - byte address of the request that got ERR or, for a timeout, of the
-       oldest unanswered request (the presented one if none is outstanding)
+       oldest unanswered request (the presented one if none is outstanding);
+       set at the edge that samples the ERR, or that ends the clock in which
+       the timeout count reaches FETCH_TIMEOUT, one edge before the error bit
    * - 0x70
      - DIAG_INDEX
      - RW
@@ -1474,11 +1481,18 @@ Errors and resets
    * - CTRL.SOFT_RESET
      - a run is aborted (cause 3); a serial command makes its WSC action of
        the clock after the accept, then stops (a scan keeps in SER_DOUT the
-       bits it received); WRSTN
-       is driven low for 2 clocks once no run is busy (at once when idle,
-       after the aborted run's end edge otherwise, so every slot in flight is
-       sampled before its wrapper leaves INTEST): every wrapper NORMAL;
-       registers keep their values
+       bits it received); WRSTN is driven low in the two clocks ending at
+       P + 2 and P + 3, P the accept edge while no run is busy (one edge
+       later for one accepted at the edge after another's P), else the
+       run's end edge, one pair for every SOFT_RESET accepted up to it (so
+       every slot in flight is sampled before its wrapper leaves INTEST):
+       every wrapper NORMAL;
+       registers keep their values. A SOFT_RESET accepted while SER_BUSY
+       reads 1 from another still gives its own pair, and WRSTN rises only
+       between pairs that neither overlap nor touch (idle, the first
+       accepted at A: a second at A + 1 keeps WRSTN low through the clock
+       ending at A + 5, one at A + 3 lets it rise for the clock ending at
+       A + 4)
    * - unmapped control address
      - ERR on the control slave
 

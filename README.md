@@ -327,10 +327,14 @@ Release 1.0 (engine and wrapper):
   slave that still answers after CYC falls (which Wishbone B4 forbids and
   the specification excludes) could hand a stale record to a run started
   right after an abort.
-- The specification gives no figure for STALL after record 0. The top-level
-  runs with STALL bursts after record 0 (`top_corner_n4`, `top_n64`) expect
-  0 lost slots on the assumption that the master requests as soon as the
-  prefetch FIFO has room.
+- The top-level runs with STALL after record 0 (`top_corner_n4`,
+  `top_n64`: bursts of 8 and 160 clocks, and random STALL) hold requests
+  longer than the specification's figure (each request's STALL clocks plus
+  read latency at most N_TILES - 2) and still expect 0 lost slots. The
+  bursts rely on the master requesting as soon as the prefetch FIFO has
+  room, so that it is four records ahead when a burst starts, which the
+  specification does not state; the random STALL runs' 0 rests on the
+  draws of their fixed seeds, not on a stated figure.
 - A fetch timeout at or after the stop edge S of a stopped run is checked
   in the engine's unit test (`engine_seq*`) only, not at the top level (the
   top-level bench cannot place a timeout at an exact edge). A stop at a
@@ -357,6 +361,18 @@ Release 1.0 (engine and wrapper):
   around it; WSC_SEL's switching edge; SER_DIN written during a command;
   SER_DOUT cleared by OP 0 and 2, read during a scan and after a SOFT_RESET;
   the WSC action of a serial command in the clock after a SOFT_RESET accept.
+- Five more clauses of the engine chapter were compared with the RTL only
+  by simulation runs outside the suite, in Icarus and Verilator, and no
+  committed test checks them: the accept edge at which START_BUSY,
+  START_CONFIG, SER_REFUSED and WSC_SEL_REFUSED are set (N_TILES 4, 16 and
+  64); FAIL_ADDR set one edge before FETCH_ERR or FETCH_TIMEOUT (N_TILES 4,
+  16 and 64); STALL_CYCLES not counting a stalled abort or stop edge
+  (N_TILES 4, 16 and 64); WRSTN with a second SOFT_RESET inside another's
+  WRSTN clocks (N_TILES 4 and 16); and the STALL figure after record 0,
+  swept in Verilator over 15 values of N_TILES from 4 to 64, TAM_LATENCY 0
+  and 3 (all four at 4, 16 and 64), SHIFT_BEATS 1 to 32, inward and
+  outward, with each request's STALL and latency at or below the figure,
+  and a subset again in Icarus.
 - A SER_CMD write with `ctl_sel_i` 0 changes no field but starts the
   stored command, and a START is taken while WSC_SEL.EXTERNAL is 1 (the
   external source keeps the WSC through the run); the specification states
