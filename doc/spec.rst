@@ -406,9 +406,10 @@ and the wrapper is NORMAL at E3. Example, EXTEST to INTEST with WRSTN low in
 the intermediate clock: E1 +OS +IC; E2 -OU -IC (both muxes safe, mode
 ``transit``); E3 -OS -IS, NORMAL. Without a pending change one WRSTN clock
 gives NORMAL at its edge, since every instruction is one step from NORMAL;
-WRSTN held low for two clocks, as the engine drives it, gives NORMAL in every
-case. ``rst_n`` sets NORMAL asynchronously, at once, in any state (also from
-an intermediate clock, where it may clear both selects of a mux together).
+WRSTN held low for two clocks or more, as the engine drives it, gives NORMAL
+in every case. ``rst_n`` sets NORMAL asynchronously, at once, in any state
+(also from an intermediate clock, where it may clear both selects of a mux
+together).
 
 Opcodes are shifted in least significant bit first. ``wso_o`` is shift-stage
 bit 0 while ``select_wir`` is high; otherwise it is the tail of the selected
@@ -836,8 +837,8 @@ sampled by that edge.
      - pulse in the clock after a SOFT_RESET write is accepted while no run
        is busy (one clock later if the pulse is high in the clock ending at
        the accept), else in the clock after the run's end edge, one pulse
-       for every SOFT_RESET accepted up to it (the accept raises
-       ``regs_run_abort`` at once)
+       for all SOFT_RESETs accepted up to and including that edge (the
+       accept raises ``regs_run_abort`` at once)
    * - ``seq_fetch_stop``
      - seq -> fetch
      - pulse in the clock after an abort or stop edge, or in the clock ending
@@ -956,8 +957,8 @@ clocks plus its read latency are at most ``N_TILES - 2``.
 
 Stall. At the first slot of a shift beat the issue stage pops the next
 record. If the FIFO is empty it holds: no slot issues, no strobe reaches any
-tile, the slot counter does not advance, and STALL_CYCLES counts the clock
-(not at an abort or stop edge, Ax or S below).
+tile, the slot counter does not advance, and STALL_CYCLES counts the clock,
+except one ending at an abort or stop edge (Ax, S below).
 Stalls happen only at beat boundaries; everything after the issue stage
 drains, so a stall produces no compare.
 
@@ -1481,18 +1482,17 @@ Errors and resets
    * - CTRL.SOFT_RESET
      - a run is aborted (cause 3); a serial command makes its WSC action of
        the clock after the accept, then stops (a scan keeps in SER_DOUT the
-       bits it received); WRSTN is driven low in the two clocks ending at
-       P + 2 and P + 3, P the accept edge while no run is busy (one edge
-       later for one accepted at the edge after another's P), else the
-       run's end edge, one pair for every SOFT_RESET accepted up to it (so
-       every slot in flight is sampled before its wrapper leaves INTEST):
-       every wrapper NORMAL;
-       registers keep their values. A SOFT_RESET accepted while SER_BUSY
-       reads 1 from another still gives its own pair, and WRSTN rises only
-       between pairs that neither overlap nor touch (idle, the first
-       accepted at A: a second at A + 1 keeps WRSTN low through the clock
-       ending at A + 5, one at A + 3 lets it rise for the clock ending at
-       A + 4)
+       bits it received); WRSTN is low in the clocks ending at P + 2 and
+       P + 3: every wrapper NORMAL; registers keep their values. P is the
+       accept edge, or the edge after it for one accepted at another's
+       P + 1; while a run is busy P is the run's end edge (so every slot in
+       flight is sampled before its wrapper leaves INTEST), one pair shared
+       by every SOFT_RESET accepted up to and including it. One accepted
+       while SER_BUSY reads 1 from another is not refused and gets its pair
+       by the same rule; WRSTN rises only between pairs that do not touch
+       (idle, the first accepted at A: a second at A + 1 keeps WRSTN low
+       through the clock ending at A + 5, one at A + 3 lets it rise for the
+       clock ending at A + 4)
    * - unmapped control address
      - ERR on the control slave
 

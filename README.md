@@ -327,14 +327,16 @@ Release 1.0 (engine and wrapper):
   slave that still answers after CYC falls (which Wishbone B4 forbids and
   the specification excludes) could hand a stale record to a run started
   right after an abort.
-- The top-level runs with STALL after record 0 (`top_corner_n4`,
-  `top_n64`: bursts of 8 and 160 clocks, and random STALL) hold requests
-  longer than the specification's figure (each request's STALL clocks plus
-  read latency at most N_TILES - 2) and still expect 0 lost slots. The
-  bursts rely on the master requesting as soon as the prefetch FIFO has
-  room, so that it is four records ahead when a burst starts, which the
-  specification does not state; the random STALL runs' 0 rests on the
-  draws of their fixed seeds, not on a stated figure.
+- The top-level runs with STALL after record 0 expect 0 lost slots with no
+  bound on a request's STALL clocks, beyond the specification's figure
+  (each request's STALL clocks plus read latency at most N_TILES - 2): the
+  bursts of 8 and 160 clocks in `top_corner_n4` and `top_n64` and the 50 %
+  STALL at latency 62 in `top_n64` hold requests past the figure, and the
+  random STALL runs (`top_runtime`, `top_corner_n4`, `top_corner_w3`,
+  `top_n64`) may. The bursts rely on the master requesting as soon as the
+  prefetch FIFO has room, so that three records are buffered or
+  outstanding ahead of the held request, which the specification does not
+  state; the random runs' 0 rests on the draws of their fixed seeds.
 - A fetch timeout at or after the stop edge S of a stopped run is checked
   in the engine's unit test (`engine_seq*`) only, not at the top level (the
   top-level bench cannot place a timeout at an exact edge). A stop at a
@@ -370,9 +372,9 @@ Release 1.0 (engine and wrapper):
   (N_TILES 4, 16 and 64); WRSTN with a second SOFT_RESET inside another's
   WRSTN clocks (N_TILES 4 and 16); and the STALL figure after record 0,
   swept in Verilator over 15 values of N_TILES from 4 to 64, TAM_LATENCY 0
-  and 3 (all four at 4, 16 and 64), SHIFT_BEATS 1 to 32, inward and
-  outward, with each request's STALL and latency at or below the figure,
-  and a subset again in Icarus.
+  and 3 (all four at 4, 16 and 64), SHIFT_BEATS 1, 2, 3, 5 and 32, inward
+  and outward, with each request's STALL clocks plus latency at or below
+  the figure, and a subset again in Icarus.
 - A SER_CMD write with `ctl_sel_i` 0 changes no field but starts the
   stored command, and a START is taken while WSC_SEL.EXTERNAL is 1 (the
   external source keeps the WSC through the run); the specification states
