@@ -351,30 +351,30 @@ Release 1.0 (engine and wrapper):
 - `top_saturation` now checks FAIL_SKIP = 0xFFFF on the saturated tile; the
   first-fail fields of a saturated tile with FAIL_SKIP = 0 are checked in
   the checker's unit test only (`engine_checker_n4_sat`).
-- The engine chapter's register clauses below were compared with the RTL
-  by simulation runs outside the suite (Icarus and Verilator at N_TILES
-  16, DIAG_INDEX also at 4, 5 and 12; the ABORT against ERR edges in Icarus
-  only); no committed test checks them: reads
-  accepted at E0 + 1 (the last run's maps, counters and FAIL_ADDR) and
-  RUN_CYCLES edge by edge; a write-one-to-clear at the edge that sets
-  FETCH_ERR, FETCH_TIMEOUT or IRQ_STATUS.DONE; DIAG_INDEX at or above
-  N_TILES; FAIL_ADDR of a timeout with a stalled request presented; several
-  CTRL bits in one write and an ABORT write against a fetch ERR at the edges
-  around it; WSC_SEL's switching edge; SER_DIN written during a command;
-  SER_DOUT cleared by OP 0 and 2, read during a scan and after a SOFT_RESET;
-  the WSC action of a serial command in the clock after a SOFT_RESET accept.
-- Five more clauses of the engine chapter were compared with the RTL only
-  by simulation runs outside the suite, in Icarus and Verilator, and no
-  committed test checks them: the accept edge at which START_BUSY,
-  START_CONFIG, SER_REFUSED and WSC_SEL_REFUSED are set (N_TILES 4, 16 and
-  64); FAIL_ADDR set one edge before FETCH_ERR or FETCH_TIMEOUT (N_TILES 4,
-  16 and 64); STALL_CYCLES not counting a stalled abort or stop edge
-  (N_TILES 4, 16 and 64); WRSTN with a second SOFT_RESET inside another's
-  WRSTN clocks (N_TILES 4 and 16); and the STALL figure after record 0,
-  swept in Verilator over 15 values of N_TILES from 4 to 64, TAM_LATENCY 0
-  and 3 (all four at 4, 16 and 64), SHIFT_BEATS 1, 2, 3, 5 and 32, inward
-  and outward, with each request's STALL clocks plus latency at or below
-  the figure, and a subset again in Icarus.
+- The engine chapter's clauses below were compared with the RTL only by
+  simulation runs outside the suite, in Icarus and Verilator; no committed
+  test checks them:
+  - at N_TILES 16 (DIAG_INDEX also at 4, 5 and 12; the ABORT against ERR
+    edges in Icarus only): reads accepted at E0 + 1 (the last run's maps,
+    counters and FAIL_ADDR) and RUN_CYCLES edge by edge; a
+    write-one-to-clear at the edge that sets FETCH_ERR, FETCH_TIMEOUT or
+    IRQ_STATUS.DONE; DIAG_INDEX at or above N_TILES; FAIL_ADDR of a timeout
+    with a stalled request presented; several CTRL bits in one write and an
+    ABORT write against a fetch ERR at the edges around it; WSC_SEL's
+    switching edge; SER_DIN written during a command; SER_DOUT cleared by
+    OP 0 and 2, read during a scan and after a SOFT_RESET; the WSC action of
+    a serial command in the clock after a SOFT_RESET accept;
+  - at N_TILES 4, 16 and 64: the accept edge at which START_BUSY,
+    START_CONFIG, SER_REFUSED and WSC_SEL_REFUSED are set; FAIL_ADDR set one
+    edge before FETCH_ERR or FETCH_TIMEOUT; STALL_CYCLES not counting a
+    stalled abort or stop edge;
+  - at N_TILES 4 and 16: WRSTN with a second SOFT_RESET inside another's
+    WRSTN clocks;
+  - the STALL figure after record 0, swept in Verilator over 15 values of
+    N_TILES from 4 to 64, TAM_LATENCY 0 and 3 (all four at 4, 16 and 64),
+    SHIFT_BEATS 1, 2, 3, 5 and 32, inward and outward, with each request's
+    STALL clocks plus latency at or below the figure, and a subset again in
+    Icarus.
 - A SER_CMD write with `ctl_sel_i` 0 changes no field but starts the
   stored command, and a START is taken while WSC_SEL.EXTERNAL is 1 (the
   external source keeps the WSC through the run); the specification states
