@@ -738,9 +738,11 @@ write-one-to-clear in the same clock.
 Errors
 ======
 
-Error bits are sticky until written with one. A refused START changes
-nothing else: no status bit, no register, no strobe; the stage keeps
-forwarding and a running run goes on.
+Error bits are sticky until written with one. An error bit is set at the
+accept edge of the write it refuses (START or SEED); COLLISION at the issue
+edge that ends a clock in which ``eng_busy_i`` or an ``eng_wpc_i`` strobe is
+high (Hand-over). A refused START changes nothing else: no status bit, no
+register, no strobe; the stage keeps forwarding and a running run goes on.
 
 .. list-table::
    :header-rows: 1

@@ -624,8 +624,9 @@ The bridge (edges as in Clocking; E is the ending edge):
        WDATA, SEL, WE and hold until the next issue; DONE, ACK, ERR, TIMEOUT
        and RDATA load 0
    * - F in Update-DR, REQ = 1, at least 46 steps, busy
-     - refused: REFUSED loads 1; nothing else changes, the transfer in
-       progress goes on
+     - refused: REFUSED loads 1 and nothing else; the transfer in progress
+       goes on. Busy is BUSY in the clock ending at F, so a request whose F
+       is the end edge E is refused, and that transfer ends at E as below
    * - F in Update-DR, REQ = 0
      - nothing
    * - an edge after the issue with ``ctl_stall_i`` low, STB high
