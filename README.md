@@ -406,6 +406,11 @@ herd_tam_tap:
 - The controller-state comparison of `tap_unit*` reads the TAP's internal
   state net, so those tests run on the RTL only; the routed netlist was run
   with `tap_alone` and `tap_chip` by hand, not by a make target.
+- A CTL_ACCESS request whose Update-DR falling step is the end edge of the
+  transfer in progress is refused. The suite checks this with an ACK at
+  that edge (`tap_unit_bridge_edges`); with an ERR, with ACK and ERR
+  together and at the timeout edge it was checked only by simulation runs
+  outside the suite, in Icarus and Verilator at IR_W 3, 4 and 8.
 - `make pnr` was run once, at IR_W = 4 (again after the short-scan check
   was added).
 - The TCK limit of clk / 4 holds for a tester that reads TDO late in the
@@ -428,6 +433,14 @@ herd_tam_prpg:
   accepted; the engine's later strobes are dropped with ERROR.COLLISION and
   that engine run's results are void with no error on the engine's side (the
   chapter states it).
+- The edge at which a refused START or SEED write sets its error bit (the
+  write's accept edge) was compared with the RTL only by simulation runs
+  outside the suite, in Icarus and Verilator at (N_TILES, TAM_W,
+  CHAIN_LEN, PRPG_W) (16, 8, 256, 32), (4, 1, 20, 16), (64, 3, 50, 24) and
+  (5, 8, 64, 32); the committed tests read those bits a few clocks after
+  the write, so a copy that sets them one edge late passes
+  `tests/prpg.tests`. COLLISION's edge is checked in the suite, through
+  `irq_o` (`prpg_edges*`).
 - Not covered: RUN_CYCLES saturation (and the bound checker's saturated
   branch), a reset during a chip-level PRPG run; the period at PRPG_W = 24
   and 32 is proved by the model only (simulation checks a few hundred
